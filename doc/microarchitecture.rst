@@ -1,0 +1,153 @@
+Crescent-TDC microarchitecture
+==============================
+
+The block is built from seven units around one clock. ``ctdc_top`` only
+instantiates and connects them. Shared widths, stage counts and types live in
+``ctdc_pkg``. RAMs sit behind ``ctdc_ram_sp`` and the reset synchronizer behind
+``ctdc_rst_sync``.
+
+.. code-block:: text
+
+   macro --> ingress --(S+57)--> lut --(S+60)--> drift --(S+64)--> merge --(S+72)--> tp_o
+               |  ^ cnt load                ^ gain  |                 |
+               |  +-----------------------------------------------+  +--> FIFO --> AXI4-Stream
+               | cal hits                    |      | monitor counts
+               v                             |      v
+             hist x NumEng --> cdf x NumEng --+    (divider, references)
+                                ^
+   APB4 --> seq (registers, arming, scheduler, interrupts)
+
+Units
+-----
+
+============ ==============================================================
+Unit         Contents
+============ ==============================================================
+ctdc_ingress input registers, 48-bit cycle counter, 7-bit tag, age check,
+             one pending register per channel, release at S + 57,
+             calibration routing to the engines, error pulses
+ctdc_lut     two 2,048 x 24 RAMs per channel, edge registers per bank,
+             nominal fill, lookup with extrapolation, swap, version, shadow
+             validity, LUT window
+ctdc_drift   monitor window strobe, count capture, one shared sequential
+             divider, V_ref per bank, gains, per-lane gain multiply and clamp
+ctdc_merge   sort network, pad, offset subtraction, trigger-position bus,
+             rebase placement, stream FIFO and AXI4-Stream master
+ctdc_hist    one per engine: two 2,048 x 23 RAM banks, read-modify-write
+             with forwarding, exact 2^M count, saturation, watchdog, clear
+             pass, scan readout
+ctdc_cdf     one per engine: cumulative sum, bin centres, edge values,
+             mean step by a short division, span and total checks
+ctdc_seq     APB4 slave and registers, arming state machines, calibration
+             scheduler, status, counters and interrupts
+============ ==============================================================
+
+Fixed-latency path
+------------------
+
+Stage 1 holds an event in cycle S + 57 and stage 16 presents it in S + 72.
+The pad depth is derived in ``ctdc_pkg`` and ``ctdc_top`` fails elaboration if
+the stages do not add up to 72 cycles.
+
+======== ======================= ============================================= ========
+Stages   Cycles (large build)    Work                                          Unit
+======== ======================= ============================================= ========
+1        S + 57                  pending or input register drives the RAM      ingress
+                                 address
+3        S + 58 to S + 60        RAM read and distance to the table edge,      lut
+                                 extrapolation multiply (11 x 16), select of X
+4        S + 61 to S + 64        24 x 26 gain multiply from 16 x 16 partial    drift
+                                 products, 2^25 minus product and clamp
+6 (1)    S + 65 to S + 70        odd-even merge sort on {not valid, frac,      merge
+                                 channel}, one comparator level per stage
+1 (6)    S + 71                  pad                                           merge
+1        S + 72                  25-bit offset subtraction, base select,       merge
+                                 output register
+======== ======================= ============================================= ========
+
+Figures in brackets are for the small build.
+
+The 72-bit subtraction never appears as one add. The merge keeps the integer
+base C - 74 - O_int in a register of its own that counts with the cycle
+counter and is reloaded, a few cycles ahead of a rebase, from values computed
+in 24-bit halves. Each lane subtracts O_frac from frac (25 bits) and the
+borrow picks the base or the base minus one, which is kept beside it.
+
+Unit contracts
+--------------
+
+These cycle relations hold between units. A pulse is one cycle long.
+
+Ingress
+~~~~~~~
+
+* A macro result presented in cycle A sits in the input register in cycle
+  A + 1. ``trig_seen_o[c]`` and ``trig_age_o[c]`` show a trigger-tagged result
+  there (any age) in cycle A + 1, only after initialization.
+* ``lookup_o[c]`` is valid in cycle S + 57 and comes straight from the pending
+  register or, for age 56, the input register.
+* ``cal_hit_o[e]`` carries, from a register, every non-overflow calibration
+  result of channel ``eng_ch_i[e]`` in cycle A + 2, whether or not the engine
+  is collecting. The histogram decides whether it counts. ``cal_stray_o[c]`` pulses
+  for the others and for overflow calibration results.
+* ``cnt_load_i`` in cycle n makes ``cnt_o`` equal ``cnt_load_value_i`` in cycle
+  n + 1. ``cnt_o`` is the counter flop.
+
+Histogram and CDF
+~~~~~~~~~~~~~~~~~
+
+* ``clear_done_o`` rises when the clear pass after reset ends and stays high.
+* ``start_i`` samples M, BIN_SHIFT and CAL_TIMEOUT. ``collect_o`` is high from
+  the next cycle until the collection ends.
+* ``hit_o`` pulses for every counted hit, ``excess_o`` for every hit that
+  arrives while not collecting. ``done_o`` pulses when the 2^M-th hit is
+  counted or a bin saturates, with ``sat_o`` held from then until the next
+  start. ``abort_o`` pulses on a watchdog abort, after which the banks are
+  cleared.
+* After ``done_o`` the scan streams ``bin_o`` for bins 0 to 2,047 in order, at
+  most one bin every two cycles, with ``last`` on bin 2,047. ``idle_o`` is high
+  when the engine neither clears, collects nor scans.
+* ``ctdc_cdf`` writes ``lut_wr_o`` for each bin and pulses ``result_o`` within
+  64 cycles of the last bin.
+
+LUT
+~~~
+
+* ``eng_wr_i`` writes the shadow bank of its channel. A write to an active
+  bank is asserted never to happen.
+* ``cal_result_i`` loads the shadow edge registers of its channel and, on a
+  pass, sets the shadow validity. ``cal_start_i[c]`` clears it.
+* ``swap_req_i[c]`` in cycle T swaps in cycle T when the shadow is valid, and
+  ``swap_o[c]`` pulses in cycle T. Lookups from T + 1 use the new bank.
+* The window request is held until ``win_ack_o``, with read data in the ack
+  cycle. A window write to the shadow bank clears its validity.
+
+Drift
+~~~~~
+
+* ``gain_o[c]`` is a flop; the lut samples it with the lookup address.
+* ``swap_i[c]`` in cycle T loads the pending gain at the end of T.
+* ``eng_done_i`` without ``eng_sat_i`` closes the hit-weighted V_ref of channel
+  ``eng_ch_i`` for its shadow bank.
+
+Merge
+~~~~~
+
+* ``rebase_req_i`` is held by the sequencer until ``rebase_applied_o``, which
+  pulses in cycle T - 1 together with ``cnt_load_o`` when the counter is
+  loaded. ``rebase_busy_o`` is high from then until the marker is written.
+* ``drop_events_o`` gives the number of events dropped in the cycle.
+
+RAMs
+----
+
+============== ============ ============ ============
+RAM            Words x bits Large build  Small build
+============== ============ ============ ============
+LUT bank       2,048 x 24   16           4
+histogram bank 2,048 x 23   4            2
+============== ============ ============ ============
+
+Every RAM maps to ``fakeram7_2048x39`` on ASAP7 through ``ctdc_ram_sp``. The
+RAMs are not reset, so the histogram runs a clear pass and the LUT fills bank
+0 after reset. The stream FIFO and all other tables are flops.
