@@ -1,0 +1,10 @@
+`verilator_config
+
+// The assertion macros disable every property while rst_ni is low, which makes the synchronized
+// reset look like a mixed synchronous and asynchronous net to Verilator. The flops themselves only
+// use it asynchronously.
+lint_off -rule SYNCASYNCNET
+
+// ctdc_pkg holds widths and constants for both builds and for the testbench, so a unit or a build
+// leaves some of them unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/ctdc_pkg.sv"
