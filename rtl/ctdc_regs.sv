@@ -1,0 +1,959 @@
+// APB4 slave, register file, counters and interrupts.
+module ctdc_regs
+  import ctdc_pkg::*;
+#(
+    parameter int unsigned NumCh  = 8,
+    parameter int unsigned NumEng = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [  ApbAddrW-1:0] paddr_i,
+    input  logic [  ApbDataW-1:0] pwdata_i,
+    input  logic [ApbDataW/8-1:0] pstrb_i,
+    output logic [  ApbDataW-1:0] prdata_o,
+    output logic                  pready_o,
+    output logic                  pslverr_o,
+    output logic                  irq_o,
+
+    // STATUS
+    input logic                     init_done_i,
+    input cyc_t                     cnt_i,
+    input logic        [ NumCh-1:0] err_age_i,
+    input logic        [ NumCh-1:0] err_pend_i,
+    input logic        [ NumCh-1:0] cal_stray_i,
+    input logic        [NumEng-1:0] hist_excess_i,
+    input logic        [     ChW:0] drop_events_i,
+    input logic        [NumEng-1:0] hist_abort_i,
+    input cal_result_t [NumEng-1:0] cal_result_i,
+    input ch_t         [NumEng-1:0] eng_ch_i,
+    input cal_state_e  [ NumCh-1:0] cal_state_i,
+    input logic        [ NumCh-1:0] swap_i,
+    input logic        [ NumCh-1:0] swap_req_i,
+    input logic        [ NumCh-1:0] active_bank_i,
+    input ver_t        [ NumCh-1:0] version_i,
+    input logic        [ NumCh-1:0] shadow_valid_i,
+    input logic        [ NumCh-1:0] gain_ready_i,
+    input logic        [ NumCh-1:0] no_ref_i,
+    input logic        [ NumCh-1:0] drift_fault_i,
+    input gain_t       [ NumCh-1:0] gain_i,
+
+    // CONTROL
+    output logic [    NumCh-1:0] trig_en_o,
+    output logic [    NumCh-1:0] cal_en_o,
+    output logic [ HoldoffW-1:0] holdoff_o,
+    output logic                 auto_swap_o,
+    output logic                 drift_en_o,
+    output logic [       MW-1:0] cal_m_o,
+    output logic [BinShiftW-1:0] bin_shift_o,
+    output logic [ TimeoutW-1:0] cal_timeout_o,
+    output logic [    SpanW-1:0] span_min_o,
+    output logic [    SpanW-1:0] span_max_o,
+
+    // COMMANDS
+    output logic [NumCh-1:0] swap_cmd_o,
+    output logic [NumCh-1:0] load_cmd_o,
+    output logic [NumCh-1:0] unload_o,
+    output logic [NumCh-1:0] hold_o,
+    output logic [NumCh-1:0] shadow_loaded_o,
+
+    // WINDOWS
+    output lut_window_req_t                  win_req_o,
+    input  logic                             win_ack_i,
+    input  lut_word_t                        win_rdata_i,
+    output vref_write_t                      vref_wr_o,
+    input  vref_t           [NumCh-1:0][1:0] vref_i,
+
+    // REBASE
+    output rebase_req_t rebase_req_o,
+    input  logic        rebase_applied_i,
+    input  logic        rebase_busy_i
+);
+
+  `include "ctdc_assert.svh"
+
+  localparam int unsigned StrbW = ApbDataW / 8;
+  localparam int unsigned WordW = ApbAddrW - 2;
+  localparam int unsigned FifoDepth = (NumCh + 1) * ((FifoMinDepth + NumCh) / (NumCh + 1));
+  localparam int unsigned CmdW = 2;  // REBASE command bits
+  localparam int unsigned StickyW = 5;  // CH_STATUS bits 19:15
+  localparam int unsigned CycHiW = CycW - ApbDataW;  // high half of counter and offset
+
+  typedef logic [ApbDataW-1:0] word_t;
+
+  // ADDRESS MAP
+  localparam logic [ApbAddrW-1:0] AddrId = 'h000;
+  localparam logic [ApbAddrW-1:0] AddrConfig = 'h004;
+  localparam logic [ApbAddrW-1:0] AddrCtrl = 'h008;
+  localparam logic [ApbAddrW-1:0] AddrTrigEn = 'h00C;
+  localparam logic [ApbAddrW-1:0] AddrCalEn = 'h010;
+  localparam logic [ApbAddrW-1:0] AddrHoldoff = 'h014;
+  localparam logic [ApbAddrW-1:0] AddrCalM = 'h018;
+  localparam logic [ApbAddrW-1:0] AddrCalTimeout = 'h01C;
+  localparam logic [ApbAddrW-1:0] AddrBinShift = 'h020;
+  localparam logic [ApbAddrW-1:0] AddrSpanMin = 'h024;
+  localparam logic [ApbAddrW-1:0] AddrSpanMax = 'h028;
+  localparam logic [ApbAddrW-1:0] AddrStatus = 'h02C;
+  localparam logic [ApbAddrW-1:0] AddrIrqStatus = 'h030;
+  localparam logic [ApbAddrW-1:0] AddrIrqEnable = 'h034;
+  localparam logic [ApbAddrW-1:0] AddrErrAge = 'h038;
+  localparam logic [ApbAddrW-1:0] AddrErrPend = 'h03C;
+  localparam logic [ApbAddrW-1:0] AddrCalStray = 'h040;
+  localparam logic [ApbAddrW-1:0] AddrCalExcess = 'h044;
+  localparam logic [ApbAddrW-1:0] AddrDropEvents = 'h048;
+  localparam logic [ApbAddrW-1:0] AddrOffsetFrac = 'h050;
+  localparam logic [ApbAddrW-1:0] AddrOffsetLo = 'h054;
+  localparam logic [ApbAddrW-1:0] AddrOffsetHi = 'h058;
+  localparam logic [ApbAddrW-1:0] AddrCntLoadLo = 'h05C;
+  localparam logic [ApbAddrW-1:0] AddrCntLoadHi = 'h060;
+  localparam logic [ApbAddrW-1:0] AddrRebase = 'h064;
+  localparam logic [ApbAddrW-1:0] AddrCntLo = 'h068;
+  localparam logic [ApbAddrW-1:0] AddrCntHi = 'h06C;
+  localparam logic [ApbAddrW-1:0] AddrActOffsetFrac = 'h070;
+  localparam logic [ApbAddrW-1:0] AddrActOffsetLo = 'h074;
+  localparam logic [ApbAddrW-1:0] AddrActOffsetHi = 'h078;
+  localparam logic [ApbAddrW-1:0] AddrSwap = 'h080;
+  localparam logic [ApbAddrW-1:0] AddrShadowLoaded = 'h084;
+  localparam logic [ApbAddrW-1:0] AddrLutSel = 'h0C0;
+  localparam logic [ApbAddrW-1:0] AddrLutIndex = 'h0C4;
+  localparam logic [ApbAddrW-1:0] AddrLutData = 'h0C8;
+  localparam logic [ApbAddrW-1:0] AddrEdgeKlo = 'h0D0;
+  localparam logic [ApbAddrW-1:0] AddrEdgeKhi = 'h0D4;
+  localparam logic [ApbAddrW-1:0] AddrEdgeLlo = 'h0D8;
+  localparam logic [ApbAddrW-1:0] AddrEdgeLhi = 'h0DC;
+  localparam logic [ApbAddrW-1:0] AddrEdgeStep = 'h0E0;
+  localparam logic [ApbAddrW-1:0] AddrEdgeVref = 'h0E4;
+  localparam logic [ApbAddrW-1:0] AddrChBase = 'h100;  // 0x10 per channel
+  localparam int unsigned ChStride = 4;  // log2 of the channel block size
+
+  // Channel block words.
+  localparam logic [1:0] ChWordStatus = 2'd0;
+  localparam logic [1:0] ChWordGain = 2'd1;
+
+  // Bits of CH_STATUS.
+  localparam int unsigned StickyLsb = 15;
+  localparam int unsigned LutSelBankBit = 8;
+
+  // Sticky status of a channel, in CH_STATUS order from bit 15.
+  typedef struct packed {
+    logic drift_fault;
+    logic fail_total;
+    logic fail_span;
+    logic fail_sat;
+    logic starved;
+  } sticky_t;
+
+  typedef enum logic [5:0] {
+    RegNone,
+    RegId,
+    RegConfig,
+    RegCtrl,
+    RegTrigEn,
+    RegCalEn,
+    RegHoldoff,
+    RegCalM,
+    RegCalTimeout,
+    RegBinShift,
+    RegSpanMin,
+    RegSpanMax,
+    RegStatus,
+    RegIrqStatus,
+    RegIrqEnable,
+    RegErrAge,
+    RegErrPend,
+    RegCalStray,
+    RegCalExcess,
+    RegDropEvents,
+    RegOffsetFrac,
+    RegOffsetLo,
+    RegOffsetHi,
+    RegCntLoadLo,
+    RegCntLoadHi,
+    RegRebase,
+    RegCntLo,
+    RegCntHi,
+    RegActOffsetFrac,
+    RegActOffsetLo,
+    RegActOffsetHi,
+    RegSwap,
+    RegShadowLoaded,
+    RegLutSel,
+    RegLutIndex,
+    RegLutData,
+    RegEdgeKlo,
+    RegEdgeKhi,
+    RegEdgeLlo,
+    RegEdgeLhi,
+    RegEdgeStep,
+    RegEdgeVref,
+    RegChStatus,
+    RegChGain
+  } reg_e;
+
+  typedef enum logic [1:0] {
+    WinIdle,
+    WinAccess,  // request out, waiting for the ack
+    WinMerge    // read half of a partial write done
+  } win_state_e;
+
+  function automatic logic [ChW:0] popcount(logic [MaxCh-1:0] bits);
+    logic [ChW:0] count;
+    count = '0;
+    for (int unsigned i = 0; i < MaxCh; i++) begin
+      count = count + (ChW + 1)'(bits[i]);
+    end
+    return count;
+  endfunction
+
+  function automatic logic [ErrCntW-1:0] err_count(logic [ErrCntW-1:0] base, logic [ChW:0] inc);
+    logic [ErrCntW:0] sum;
+    sum = {1'b0, base} + (ErrCntW + 1)'(inc);
+    return sum[ErrCntW] ? '1 : sum[ErrCntW-1:0];
+  endfunction
+
+  // APB SETUP PHASE
+  logic setup;
+  logic [WordW-1:0] word;
+  ch_t addr_ch;
+  reg_e sel;
+  word_t wmask;
+  // Command and W1C registers use only some of the bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign setup = psel_i && !penable_i;
+  assign word = paddr_i[ApbAddrW-1:2];
+  assign addr_ch = paddr_i[ChStride+ChW-1:ChStride];
+
+  always_comb begin
+    for (int unsigned b = 0; b < StrbW; b++) begin
+      wmask[8*b+:8] = {8{pstrb_i[b]}};
+    end
+  end
+  assign cmd = pwdata_i & wmask;
+
+  always_comb begin
+    sel = RegNone;
+    case (word)
+      AddrId[ApbAddrW-1:2]:            sel = RegId;
+      AddrConfig[ApbAddrW-1:2]:        sel = RegConfig;
+      AddrCtrl[ApbAddrW-1:2]:          sel = RegCtrl;
+      AddrTrigEn[ApbAddrW-1:2]:        sel = RegTrigEn;
+      AddrCalEn[ApbAddrW-1:2]:         sel = RegCalEn;
+      AddrHoldoff[ApbAddrW-1:2]:       sel = RegHoldoff;
+      AddrCalM[ApbAddrW-1:2]:          sel = RegCalM;
+      AddrCalTimeout[ApbAddrW-1:2]:    sel = RegCalTimeout;
+      AddrBinShift[ApbAddrW-1:2]:      sel = RegBinShift;
+      AddrSpanMin[ApbAddrW-1:2]:       sel = RegSpanMin;
+      AddrSpanMax[ApbAddrW-1:2]:       sel = RegSpanMax;
+      AddrStatus[ApbAddrW-1:2]:        sel = RegStatus;
+      AddrIrqStatus[ApbAddrW-1:2]:     sel = RegIrqStatus;
+      AddrIrqEnable[ApbAddrW-1:2]:     sel = RegIrqEnable;
+      AddrErrAge[ApbAddrW-1:2]:        sel = RegErrAge;
+      AddrErrPend[ApbAddrW-1:2]:       sel = RegErrPend;
+      AddrCalStray[ApbAddrW-1:2]:      sel = RegCalStray;
+      AddrCalExcess[ApbAddrW-1:2]:     sel = RegCalExcess;
+      AddrDropEvents[ApbAddrW-1:2]:    sel = RegDropEvents;
+      AddrOffsetFrac[ApbAddrW-1:2]:    sel = RegOffsetFrac;
+      AddrOffsetLo[ApbAddrW-1:2]:      sel = RegOffsetLo;
+      AddrOffsetHi[ApbAddrW-1:2]:      sel = RegOffsetHi;
+      AddrCntLoadLo[ApbAddrW-1:2]:     sel = RegCntLoadLo;
+      AddrCntLoadHi[ApbAddrW-1:2]:     sel = RegCntLoadHi;
+      AddrRebase[ApbAddrW-1:2]:        sel = RegRebase;
+      AddrCntLo[ApbAddrW-1:2]:         sel = RegCntLo;
+      AddrCntHi[ApbAddrW-1:2]:         sel = RegCntHi;
+      AddrActOffsetFrac[ApbAddrW-1:2]: sel = RegActOffsetFrac;
+      AddrActOffsetLo[ApbAddrW-1:2]:   sel = RegActOffsetLo;
+      AddrActOffsetHi[ApbAddrW-1:2]:   sel = RegActOffsetHi;
+      AddrSwap[ApbAddrW-1:2]:          sel = RegSwap;
+      AddrShadowLoaded[ApbAddrW-1:2]:  sel = RegShadowLoaded;
+      AddrLutSel[ApbAddrW-1:2]:        sel = RegLutSel;
+      AddrLutIndex[ApbAddrW-1:2]:      sel = RegLutIndex;
+      AddrLutData[ApbAddrW-1:2]:       sel = RegLutData;
+      AddrEdgeKlo[ApbAddrW-1:2]:       sel = RegEdgeKlo;
+      AddrEdgeKhi[ApbAddrW-1:2]:       sel = RegEdgeKhi;
+      AddrEdgeLlo[ApbAddrW-1:2]:       sel = RegEdgeLlo;
+      AddrEdgeLhi[ApbAddrW-1:2]:       sel = RegEdgeLhi;
+      AddrEdgeStep[ApbAddrW-1:2]:      sel = RegEdgeStep;
+      AddrEdgeVref[ApbAddrW-1:2]:      sel = RegEdgeVref;
+      default:                         sel = RegNone;
+    endcase
+
+    // Channel blocks of channels the build lacks stay unmapped.
+    if (paddr_i[ApbAddrW-1:ChStride+ChW] == AddrChBase[ApbAddrW-1:ChStride+ChW]
+        && 32'(addr_ch) < NumCh) begin
+      if (paddr_i[ChStride-1:2] == ChWordStatus) begin
+        sel = RegChStatus;
+      end else if (paddr_i[ChStride-1:2] == ChWordGain) begin
+        sel = RegChGain;
+      end
+    end
+  end
+
+  // REGISTERS
+  logic [1:0] ctrl_d, ctrl_q;  // {AUTO_SWAP, DRIFT_EN}
+  logic [NumCh-1:0] trig_en_d, trig_en_q;
+  logic [NumCh-1:0] cal_en_d, cal_en_q;
+  logic [HoldoffW-1:0] holdoff_d, holdoff_q;
+  logic [MW-1:0] cal_m_d, cal_m_q;
+  logic [TimeoutW-1:0] cal_timeout_d, cal_timeout_q;
+  logic [BinShiftW-1:0] bin_shift_d, bin_shift_q;
+  logic [SpanW-1:0] span_min_d, span_min_q;
+  logic [SpanW-1:0] span_max_d, span_max_q;
+  logic [NumIrq-1:0] irq_status_d, irq_status_q;
+  logic [NumIrq-1:0] irq_enable_d, irq_enable_q;
+  logic [NumIrq-1:0] irq_set;
+  logic irq_q;
+  logic [ErrCntW-1:0] err_age_d, err_age_q;
+  logic [ErrCntW-1:0] err_pend_d, err_pend_q;
+  logic [ErrCntW-1:0] cal_stray_d, cal_stray_q;
+  logic [ErrCntW-1:0] cal_excess_d, cal_excess_q;
+  logic [DropCntW-1:0] drop_events_d, drop_events_q;
+  logic [DropCntW:0] drop_sum;
+  frac_t offset_frac_d, offset_frac_q;
+  word_t offset_lo_d, offset_lo_q;
+  logic [CycHiW-1:0] offset_hi_d, offset_hi_q;
+  word_t cnt_load_lo_d, cnt_load_lo_q;
+  logic [CycHiW-1:0] cnt_load_hi_d, cnt_load_hi_q;
+  logic [CycHiW-1:0] cnt_hi_d, cnt_hi_q;
+  ts_t act_offset_d, act_offset_q;
+  rebase_req_t rebase_req_d, rebase_req_q;
+  ch_t lut_sel_ch_d, lut_sel_ch_q;
+  logic lut_sel_bank_d, lut_sel_bank_q;
+  code_t lut_index_d, lut_index_q;
+  sticky_t [NumCh-1:0] sticky_d, sticky_q;
+  logic [NumCh-1:0] shadow_loaded_q;
+  vref_write_t vref_wr_d, vref_wr_q;
+  logic  rebase_busy;
+  word_t lut_sel_word;
+
+  assign lut_sel_word = word_t'(lut_sel_ch_q) | (word_t'(lut_sel_bank_q) << LutSelBankBit);
+
+  // ACCESS CHECKS
+  logic is_ro;
+  logic is_window;
+  logic is_lut;
+  logic sel_ok;
+  logic sel_active;
+  logic sel_busy;
+  vref_t sel_vref;
+  logic [NumCh-1:0] busy;
+  logic [NumCh-1:0] swap_ok;
+  logic lut_refused;
+  logic refused;
+  logic error;
+  logic wr_ok;
+
+  assign is_ro = sel inside {RegId, RegConfig, RegStatus, RegCntLo, RegCntHi, RegActOffsetFrac,
+                             RegActOffsetLo, RegActOffsetHi, RegChGain};
+  assign is_window = sel inside {RegLutData, RegEdgeKlo, RegEdgeKhi, RegEdgeLlo, RegEdgeLhi,
+                                 RegEdgeStep};
+  assign is_lut = is_window || sel == RegEdgeVref;
+
+  assign rebase_busy = rebase_req_q.valid || rebase_busy_i;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCh; c++) begin
+      busy[c] = cal_state_i[c] inside {CalDrain, CalCollect, CalScan, CalSettle};
+    end
+    swap_ok    = shadow_valid_i & gain_ready_i & ~swap_req_i;
+
+    sel_ok     = 32'(lut_sel_ch_q) < NumCh;
+    sel_active = 1'b0;
+    sel_busy   = 1'b0;
+    sel_vref   = '0;
+    for (int unsigned c = 0; c < NumCh; c++) begin
+      if (lut_sel_ch_q == ch_t'(c)) begin
+        sel_active = lut_sel_bank_q == active_bank_i[c];
+        sel_busy   = busy[c];
+        sel_vref   = vref_i[c][lut_sel_bank_q];
+      end
+    end
+  end
+
+  assign lut_refused = !init_done_i || !sel_ok || (pwrite_i && sel_active)
+      || (!sel_active && sel_busy);
+
+  always_comb begin
+    refused = 1'b0;
+    if (is_lut) begin
+      refused = lut_refused;
+    end else if (pwrite_i) begin
+      case (sel)
+        RegSwap:         refused = |(cmd[NumCh-1:0] & ~swap_ok);
+        RegShadowLoaded: refused = |(cmd[NumCh-1:0] & busy);
+        RegRebase:       refused = rebase_busy;
+        default:         refused = 1'b0;
+      endcase
+    end
+  end
+
+  assign error = sel == RegNone || (pwrite_i && is_ro) || refused;
+  assign wr_ok = setup && pwrite_i && !error;
+
+  function automatic word_t merge(word_t old_value);
+    return (old_value & ~wmask) | (pwdata_i & wmask);
+  endfunction
+
+  // WRITE DATA
+  word_t merged;
+
+  always_comb begin
+    case (sel)
+      RegCtrl:       merged = merge(word_t'(ctrl_q));
+      RegTrigEn:     merged = merge(word_t'(trig_en_q));
+      RegCalEn:      merged = merge(word_t'(cal_en_q));
+      RegHoldoff:    merged = merge(word_t'(holdoff_q));
+      RegCalM:       merged = merge(word_t'(cal_m_q));
+      RegCalTimeout: merged = merge(word_t'(cal_timeout_q));
+      RegBinShift:   merged = merge(word_t'(bin_shift_q));
+      RegSpanMin:    merged = merge(word_t'(span_min_q));
+      RegSpanMax:    merged = merge(word_t'(span_max_q));
+      RegIrqEnable:  merged = merge(word_t'(irq_enable_q));
+      RegOffsetFrac: merged = merge(word_t'(offset_frac_q));
+      RegOffsetLo:   merged = merge(offset_lo_q);
+      RegOffsetHi:   merged = merge(word_t'(offset_hi_q));
+      RegCntLoadLo:  merged = merge(cnt_load_lo_q);
+      RegCntLoadHi:  merged = merge(word_t'(cnt_load_hi_q));
+      RegLutSel:     merged = merge(lut_sel_word);
+      RegLutIndex:   merged = merge(word_t'(lut_index_q));
+      RegEdgeVref:   merged = merge(word_t'(sel_vref));
+      default:       merged = '0;
+    endcase
+  end
+
+  // CONTROL WRITES
+  always_comb begin
+    ctrl_d         = ctrl_q;
+    trig_en_d      = trig_en_q;
+    cal_en_d       = cal_en_q;
+    holdoff_d      = holdoff_q;
+    cal_m_d        = cal_m_q;
+    cal_timeout_d  = cal_timeout_q;
+    bin_shift_d    = bin_shift_q;
+    span_min_d     = span_min_q;
+    span_max_d     = span_max_q;
+    irq_enable_d   = irq_enable_q;
+    offset_frac_d  = offset_frac_q;
+    offset_lo_d    = offset_lo_q;
+    offset_hi_d    = offset_hi_q;
+    cnt_load_lo_d  = cnt_load_lo_q;
+    cnt_load_hi_d  = cnt_load_hi_q;
+    lut_sel_ch_d   = lut_sel_ch_q;
+    lut_sel_bank_d = lut_sel_bank_q;
+
+    if (wr_ok) begin
+      case (sel)
+        RegCtrl:       ctrl_d = merged[1:0];
+        RegTrigEn:     trig_en_d = merged[NumCh-1:0];
+        RegCalEn:      cal_en_d = merged[NumCh-1:0];
+        RegHoldoff: begin
+          holdoff_d = merged[HoldoffW-1:0] < HoldoffW'(HoldoffMin) ? HoldoffW'(HoldoffMin)
+                                                                     : merged[HoldoffW-1:0];
+        end
+        RegCalM: begin
+          cal_m_d = merged[MW-1:0] < MW'(MMin) ? MW'(MMin)
+                  : merged[MW-1:0] > MW'(MMax) ? MW'(MMax) : merged[MW-1:0];
+        end
+        RegCalTimeout: begin
+          cal_timeout_d = merged[TimeoutW-1:0] == '0 ? TimeoutW'(1) : merged[TimeoutW-1:0];
+        end
+        RegBinShift:   bin_shift_d = merged[BinShiftW-1:0];
+        RegSpanMin:    span_min_d = merged[SpanW-1:0];
+        RegSpanMax:    span_max_d = merged[SpanW-1:0];
+        RegIrqEnable:  irq_enable_d = merged[NumIrq-1:0];
+        RegOffsetFrac: offset_frac_d = merged[FracW-1:0];
+        RegOffsetLo:   offset_lo_d = merged;
+        RegOffsetHi:   offset_hi_d = merged[CycHiW-1:0];
+        RegCntLoadLo:  cnt_load_lo_d = merged;
+        RegCntLoadHi:  cnt_load_hi_d = merged[CycHiW-1:0];
+        RegLutSel: begin
+          lut_sel_ch_d   = merged[ChW-1:0];
+          lut_sel_bank_d = merged[LutSelBankBit];
+        end
+        default:       ;
+      endcase
+    end
+  end
+
+  // COUNTERS
+  // A write clears a counter and that cycle's increments still count.
+  logic clear_err_age;
+  logic clear_err_pend;
+  logic clear_cal_stray;
+  logic clear_cal_excess;
+  logic clear_drop_events;
+
+  assign clear_err_age = wr_ok && sel == RegErrAge;
+  assign clear_err_pend = wr_ok && sel == RegErrPend;
+  assign clear_cal_stray = wr_ok && sel == RegCalStray;
+  assign clear_cal_excess = wr_ok && sel == RegCalExcess;
+  assign clear_drop_events = wr_ok && sel == RegDropEvents;
+
+  assign err_age_d = err_count(clear_err_age ? '0 : err_age_q, popcount(MaxCh'(err_age_i)));
+  assign err_pend_d = err_count(clear_err_pend ? '0 : err_pend_q, popcount(MaxCh'(err_pend_i)));
+  assign cal_stray_d = err_count(clear_cal_stray ? '0 : cal_stray_q, popcount(MaxCh'(cal_stray_i)));
+  assign cal_excess_d = err_count(
+      clear_cal_excess ? '0 : cal_excess_q, popcount(MaxCh'(hist_excess_i))
+  );
+
+  assign drop_sum = {1'b0, clear_drop_events ? '0 : drop_events_q} + (DropCntW + 1)'(drop_events_i);
+  assign drop_events_d = drop_sum[DropCntW] ? '1 : drop_sum[DropCntW-1:0];
+
+  // INTERRUPTS
+  always_comb begin
+    irq_set = '0;
+    irq_set[IrqAgeErr] = |err_age_i;
+    irq_set[IrqPendErr] = |err_pend_i;
+    for (int unsigned e = 0; e < NumEng; e++) begin
+      irq_set[IrqCalPass] |= cal_result_i[e].valid && cal_result_i[e].pass;
+      irq_set[IrqCalFail] |= cal_result_i[e].valid && !cal_result_i[e].pass;
+    end
+    irq_set[IrqStarved] = |hist_abort_i;
+    irq_set[IrqDrift]   = |drift_fault_i;
+    irq_set[IrqDrop]    = drop_events_i != '0;
+    irq_set[IrqSwap]    = |swap_i;
+    irq_set[IrqRebase]  = rebase_applied_i;
+
+    // A hardware set wins over a clear in the same cycle.
+    irq_status_d = irq_status_q;
+    if (wr_ok && sel == RegIrqStatus) begin
+      irq_status_d = irq_status_q & ~cmd[NumIrq-1:0];
+    end
+    irq_status_d = irq_status_d | irq_set;
+  end
+
+  // CHANNEL STATUS
+  always_comb begin
+    for (int unsigned c = 0; c < NumCh; c++) begin
+      sticky_t hw_set;
+
+      hw_set = '0;
+      for (int unsigned e = 0; e < NumEng; e++) begin
+        if (hist_abort_i[e] && eng_ch_i[e] == ch_t'(c)) begin
+          hw_set.starved = 1'b1;
+        end
+        if (cal_result_i[e].valid && !cal_result_i[e].pass && cal_result_i[e].ch == ch_t'(c)) begin
+          hw_set.fail_sat |= cal_result_i[e].fail_sat;
+          hw_set.fail_span |= cal_result_i[e].fail_span;
+          hw_set.fail_total |= cal_result_i[e].fail_total;
+        end
+      end
+      hw_set.drift_fault = drift_fault_i[c];
+
+      sticky_d[c] = sticky_q[c];
+      if (wr_ok && sel == RegChStatus && addr_ch == ch_t'(c)) begin
+        sticky_d[c] = sticky_q[c] & ~sticky_t'(cmd[StickyLsb+:StickyW]);
+      end
+      sticky_d[c] = sticky_d[c] | hw_set;
+    end
+  end
+
+  // REBASE
+  always_comb begin
+    rebase_req_d = rebase_req_q;
+    act_offset_d = act_offset_q;
+    if (rebase_applied_i) begin
+      rebase_req_d.valid = 1'b0;
+      if (rebase_req_q.set_offset) begin
+        act_offset_d = rebase_req_q.offset;
+      end
+    end
+    if (wr_ok && sel == RegRebase && cmd[CmdW-1:0] != '0) begin
+      rebase_req_d.valid      = 1'b1;
+      rebase_req_d.set_offset = cmd[0];
+      rebase_req_d.load_cnt   = cmd[1];
+      rebase_req_d.cnt        = {cnt_load_hi_q, cnt_load_lo_q};
+      rebase_req_d.offset     = {offset_hi_q, offset_lo_q, offset_frac_q};
+    end
+  end
+
+  assign cnt_hi_d = (setup && !pwrite_i && sel == RegCntLo) ? cnt_i[CycW-1:ApbDataW] : cnt_hi_q;
+
+  // LUT WINDOW
+  // A write that leaves part of the field unstrobed is done as a read and a merged write.
+  win_state_e win_state_d, win_state_q;
+  lut_window_req_t win_req_d, win_req_q;
+  logic win_rmw_d, win_rmw_q;
+  logic win_write_d, win_write_q;
+  word_t win_wdata_d, win_wdata_q;
+  word_t win_wmask_d, win_wmask_q;
+  word_t win_field_d, win_field_q;  // mask of the register field
+  logic win_go;
+  logic win_done;
+  word_t field_mask;
+  logic [StrbW-1:0] field_strb;
+  edge_sel_e edge_sel;
+  word_t win_read;
+  lut_word_t win_merged;
+
+  always_comb begin
+    field_mask = word_t'({LutW{1'b1}});
+    field_strb = StrbW'(4'b0111);
+    edge_sel   = EdgeKLo;
+    case (sel)
+      RegEdgeKlo: begin
+        field_mask = word_t'({CodeW{1'b1}});
+        field_strb = StrbW'(4'b0011);
+      end
+      RegEdgeKhi: begin
+        field_mask = word_t'({CodeW{1'b1}});
+        field_strb = StrbW'(4'b0011);
+        edge_sel   = EdgeKHi;
+      end
+      RegEdgeLlo: edge_sel = EdgeLLo;
+      RegEdgeLhi: edge_sel = EdgeLHi;
+      RegEdgeStep: begin
+        field_mask = word_t'({StepW{1'b1}});
+        field_strb = StrbW'(4'b0011);
+        edge_sel   = EdgeStep;
+      end
+      default: ;
+    endcase
+  end
+
+  assign win_go = setup && is_window && !error;
+  assign win_read = word_t'(win_rdata_i) & win_field_q;
+  assign win_merged = lut_word_t'(((win_read & ~win_wmask_q) | (win_wdata_q & win_wmask_q))
+                                 & win_field_q);
+  assign win_done = win_state_q == WinAccess && win_ack_i && !win_rmw_q;
+
+  always_comb begin
+    win_state_d = win_state_q;
+    win_req_d   = win_req_q;
+    win_rmw_d   = win_rmw_q;
+    win_write_d = win_write_q;
+    win_wdata_d = win_wdata_q;
+    win_wmask_d = win_wmask_q;
+    win_field_d = win_field_q;
+    lut_index_d = lut_index_q;
+
+    if (wr_ok && sel == RegLutIndex) begin
+      lut_index_d = merged[CodeW-1:0];
+    end
+
+    case (win_state_q)
+      WinIdle: begin
+        if (win_go) begin
+          win_req_d.valid    = 1'b1;
+          win_req_d.write    = pwrite_i && (pstrb_i & field_strb) == field_strb;
+          win_req_d.is_edge  = sel != RegLutData;
+          win_req_d.edge_sel = edge_sel;
+          win_req_d.ch       = lut_sel_ch_q;
+          win_req_d.bank     = lut_sel_bank_q;
+          win_req_d.index    = lut_index_q;
+          win_req_d.wdata    = lut_word_t'(pwdata_i & field_mask);
+          win_rmw_d          = pwrite_i && (pstrb_i & field_strb) != field_strb;
+          win_write_d        = pwrite_i;
+          win_wdata_d        = pwdata_i;
+          win_wmask_d        = wmask;
+          win_field_d        = field_mask;
+          win_state_d        = WinAccess;
+        end
+      end
+
+      WinAccess: begin
+        if (win_ack_i) begin
+          win_req_d.valid = 1'b0;
+          if (win_rmw_q) begin
+            win_req_d.write = 1'b1;
+            win_req_d.wdata = win_merged;
+            win_rmw_d       = 1'b0;
+            win_state_d     = WinMerge;
+          end else begin
+            win_state_d = WinIdle;
+            if (!win_req_q.is_edge) begin
+              lut_index_d = lut_index_q + CodeW'(1);
+            end
+          end
+        end
+      end
+
+      WinMerge: begin
+        win_req_d.valid = 1'b1;
+        win_state_d     = WinAccess;
+      end
+
+      default: win_state_d = WinIdle;
+    endcase
+  end
+
+
+  // COMMANDS
+  always_comb begin
+    swap_cmd_o = '0;
+    load_cmd_o = '0;
+    unload_o   = '0;
+    hold_o     = '0;
+    if (wr_ok && sel == RegSwap) begin
+      swap_cmd_o = cmd[NumCh-1:0];
+    end
+    if (wr_ok && sel == RegShadowLoaded) begin
+      load_cmd_o = cmd[NumCh-1:0];
+    end
+
+    // Keep the scheduler off a channel while software works on its shadow bank. A V_ref write
+    // leaves a Ready table Ready, because the shadow validity is kept and only the pending gain
+    // is worked out again.
+    for (int unsigned c = 0; c < NumCh; c++) begin
+      if (lut_sel_ch_q == ch_t'(c)) begin
+        unload_o[c] = wr_ok && is_window;
+        hold_o[c]   = setup && is_lut;
+      end
+      if (win_state_q != WinIdle && win_req_q.ch == ch_t'(c)) begin
+        hold_o[c] = 1'b1;
+      end
+    end
+    hold_o = hold_o | load_cmd_o;
+  end
+
+  // V_REF WINDOW
+  always_comb begin
+    vref_wr_d = '0;
+    if (wr_ok && sel == RegEdgeVref) begin
+      vref_wr_d.valid = 1'b1;
+      vref_wr_d.ch    = lut_sel_ch_q;
+      vref_wr_d.bank  = lut_sel_bank_q;
+      vref_wr_d.wdata = merged[VrefW-1:0];
+    end
+  end
+
+  // READ DATA
+  word_t rdata;
+  word_t [NumCh-1:0] ch_status;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCh; c++) begin
+      ch_status[c] = word_t'({
+        sticky_q[c],
+        no_ref_i[c],
+        gain_ready_i[c],
+        shadow_valid_i[c],
+        cal_state_i[c],
+        active_bank_i[c],
+        version_i[c]
+      });
+    end
+  end
+
+  always_comb begin
+    rdata = '0;
+    case (sel)
+      RegId:            rdata = BlockId;
+      RegConfig:        rdata = {8'(FifoDepth), 8'(Latency), 8'(NumEng), 8'(NumCh)};
+      RegCtrl:          rdata = word_t'(ctrl_q);
+      RegTrigEn:        rdata = word_t'(trig_en_q);
+      RegCalEn:         rdata = word_t'(cal_en_q);
+      RegHoldoff:       rdata = word_t'(holdoff_q);
+      RegCalM:          rdata = word_t'(cal_m_q);
+      RegCalTimeout:    rdata = word_t'(cal_timeout_q);
+      RegBinShift:      rdata = word_t'(bin_shift_q);
+      RegSpanMin:       rdata = word_t'(span_min_q);
+      RegSpanMax:       rdata = word_t'(span_max_q);
+      RegStatus:        rdata = word_t'({rebase_busy, init_done_i});
+      RegIrqStatus:     rdata = word_t'(irq_status_q);
+      RegIrqEnable:     rdata = word_t'(irq_enable_q);
+      RegErrAge:        rdata = word_t'(err_age_q);
+      RegErrPend:       rdata = word_t'(err_pend_q);
+      RegCalStray:      rdata = word_t'(cal_stray_q);
+      RegCalExcess:     rdata = word_t'(cal_excess_q);
+      RegDropEvents:    rdata = drop_events_q;
+      RegOffsetFrac:    rdata = word_t'(offset_frac_q);
+      RegOffsetLo:      rdata = offset_lo_q;
+      RegOffsetHi:      rdata = word_t'(offset_hi_q);
+      RegCntLoadLo:     rdata = cnt_load_lo_q;
+      RegCntLoadHi:     rdata = word_t'(cnt_load_hi_q);
+      RegCntLo:         rdata = cnt_i[ApbDataW-1:0];
+      RegCntHi:         rdata = word_t'(cnt_hi_q);
+      RegActOffsetFrac: rdata = word_t'(act_offset_q[FracW-1:0]);
+      RegActOffsetLo:   rdata = act_offset_q[FracW+:ApbDataW];
+      RegActOffsetHi:   rdata = word_t'(act_offset_q[TsW-1:FracW+ApbDataW]);
+      RegLutSel:        rdata = lut_sel_word;
+      RegLutIndex:      rdata = word_t'(lut_index_q);
+      RegEdgeVref:      rdata = word_t'(sel_vref);
+      RegChStatus: begin
+        for (int unsigned c = 0; c < NumCh; c++) begin
+          if (addr_ch == ch_t'(c)) begin
+            rdata = ch_status[c];
+          end
+        end
+      end
+      RegChGain: begin
+        for (int unsigned c = 0; c < NumCh; c++) begin
+          if (addr_ch == ch_t'(c)) begin
+            rdata = word_t'(gain_i[c]);
+          end
+        end
+      end
+      default:          rdata = '0;
+    endcase
+  end
+
+  // APB RESPONSE
+  logic pready_d, pready_q;
+  logic pslverr_d, pslverr_q;
+  word_t prdata_d, prdata_q;
+
+  always_comb begin
+    pready_d  = (setup && !win_go) || win_done;
+    pslverr_d = setup && error;
+    prdata_d  = '0;
+    if (setup && !pwrite_i && !error && !win_go) begin
+      prdata_d = rdata;
+    end else if (win_done && !win_write_q) begin
+      prdata_d = win_read;
+    end
+  end
+
+  // FLOPS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q          <= 2'b11;
+      trig_en_q       <= '0;
+      cal_en_q        <= '0;
+      holdoff_q       <= HoldoffW'(HoldoffMin);
+      cal_m_q         <= MW'(MMax);
+      cal_timeout_q   <= TimeoutW'(16);
+      bin_shift_q     <= BinShiftW'(6);
+      span_min_q      <= SpanW'(400);
+      span_max_q      <= SpanW'(720);
+      irq_status_q    <= '0;
+      irq_enable_q    <= '0;
+      irq_q           <= 1'b0;
+      err_age_q       <= '0;
+      err_pend_q      <= '0;
+      cal_stray_q     <= '0;
+      cal_excess_q    <= '0;
+      drop_events_q   <= '0;
+      offset_frac_q   <= '0;
+      offset_lo_q     <= '0;
+      offset_hi_q     <= '0;
+      cnt_load_lo_q   <= '0;
+      cnt_load_hi_q   <= '0;
+      cnt_hi_q        <= '0;
+      act_offset_q    <= '0;
+      rebase_req_q    <= '0;
+      lut_sel_ch_q    <= '0;
+      lut_sel_bank_q  <= 1'b0;
+      lut_index_q     <= '0;
+      sticky_q        <= '0;
+      shadow_loaded_q <= '0;
+      vref_wr_q       <= '0;
+      win_state_q     <= WinIdle;
+      win_req_q       <= '0;
+      win_rmw_q       <= 1'b0;
+      win_write_q     <= 1'b0;
+      win_wdata_q     <= '0;
+      win_wmask_q     <= '0;
+      win_field_q     <= '0;
+      pready_q        <= 1'b0;
+      pslverr_q       <= 1'b0;
+      prdata_q        <= '0;
+    end else begin
+      ctrl_q          <= ctrl_d;
+      trig_en_q       <= trig_en_d;
+      cal_en_q        <= cal_en_d;
+      holdoff_q       <= holdoff_d;
+      cal_m_q         <= cal_m_d;
+      cal_timeout_q   <= cal_timeout_d;
+      bin_shift_q     <= bin_shift_d;
+      span_min_q      <= span_min_d;
+      span_max_q      <= span_max_d;
+      irq_status_q    <= irq_status_d;
+      irq_enable_q    <= irq_enable_d;
+      irq_q           <= |(irq_status_q & irq_enable_q);
+      err_age_q       <= err_age_d;
+      err_pend_q      <= err_pend_d;
+      cal_stray_q     <= cal_stray_d;
+      cal_excess_q    <= cal_excess_d;
+      drop_events_q   <= drop_events_d;
+      offset_frac_q   <= offset_frac_d;
+      offset_lo_q     <= offset_lo_d;
+      offset_hi_q     <= offset_hi_d;
+      cnt_load_lo_q   <= cnt_load_lo_d;
+      cnt_load_hi_q   <= cnt_load_hi_d;
+      cnt_hi_q        <= cnt_hi_d;
+      act_offset_q    <= act_offset_d;
+      rebase_req_q    <= rebase_req_d;
+      lut_sel_ch_q    <= lut_sel_ch_d;
+      lut_sel_bank_q  <= lut_sel_bank_d;
+      lut_index_q     <= lut_index_d;
+      sticky_q        <= sticky_d;
+      shadow_loaded_q <= load_cmd_o;
+      vref_wr_q       <= vref_wr_d;
+      win_state_q     <= win_state_d;
+      win_req_q       <= win_req_d;
+      win_rmw_q       <= win_rmw_d;
+      win_write_q     <= win_write_d;
+      win_wdata_q     <= win_wdata_d;
+      win_wmask_q     <= win_wmask_d;
+      win_field_q     <= win_field_d;
+      pready_q        <= pready_d;
+      pslverr_q       <= pslverr_d;
+      prdata_q        <= prdata_d;
+    end
+  end
+
+  // OUTPUTS
+  assign prdata_o        = prdata_q;
+  assign pready_o        = pready_q;
+  assign pslverr_o       = pslverr_q;
+  assign irq_o           = irq_q;
+  assign trig_en_o       = trig_en_q;
+  assign cal_en_o        = cal_en_q;
+  assign holdoff_o       = holdoff_q;
+  assign drift_en_o      = ctrl_q[0];
+  assign auto_swap_o     = ctrl_q[1];
+  assign cal_m_o         = cal_m_q;
+  assign bin_shift_o     = bin_shift_q;
+  assign cal_timeout_o   = cal_timeout_q;
+  assign span_min_o      = span_min_q;
+  assign span_max_o      = span_max_q;
+  assign shadow_loaded_o = shadow_loaded_q;
+  assign win_req_o       = win_req_q;
+  assign vref_wr_o       = vref_wr_q;
+  assign rebase_req_o    = rebase_req_q;
+
+  // ASSERTIONS
+  logic win_bank_active;
+
+  always_comb begin
+    win_bank_active = 1'b0;
+    for (int unsigned c = 0; c < NumCh; c++) begin
+      if (win_req_q.ch == ch_t'(c)) begin
+        win_bank_active = win_req_q.bank == active_bank_i[c];
+      end
+    end
+  end
+
+  `CTDC_ASSERT(a_ready_in_access, pready_o |-> psel_i && penable_i)
+  `CTDC_ASSERT(a_slverr_with_ready, pslverr_o |-> pready_o)
+  `CTDC_ASSERT(a_setup_then_access, setup |=> psel_i && penable_i)
+  `CTDC_ASSERT(a_access_held, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
+                              ({pwrite_i, paddr_i, pwdata_i, pstrb_i}))
+  `CTDC_ASSERT(a_no_setup_in_window, setup |-> win_state_q == WinIdle)
+  `CTDC_ASSERT(a_win_held, win_req_q.valid && !win_ack_i |=> win_req_q.valid && $stable(win_req_q))
+  `CTDC_ASSERT(a_win_ack_expected, win_ack_i |-> win_req_q.valid)
+  `CTDC_ASSERT(a_win_write_shadow, win_req_q.valid && win_req_q.write |-> !win_bank_active)
+  `CTDC_ASSERT(a_rebase_held, rebase_req_q.valid && !rebase_applied_i |=> $stable(rebase_req_q))
+  `CTDC_ASSERT(a_rebase_expected, rebase_applied_i |-> rebase_req_q.valid)
+  `CTDC_ASSERT(a_irq_set_wins, irq_set != '0 |=> (irq_status_q & $past(irq_set)) == $past(irq_set))
+  `CTDC_ASSERT(a_holdoff_floor, holdoff_q >= HoldoffW'(HoldoffMin))
+  `CTDC_ASSERT(a_cal_m_range, cal_m_q >= MW'(MMin) && cal_m_q <= MW'(MMax))
+  `CTDC_ASSERT(a_timeout_nonzero, cal_timeout_q != '0)
+  `CTDC_ASSERT_KNOWN(a_apb_known, {pready_o, pslverr_o, irq_o})
+  `CTDC_ASSERT_KNOWN(a_win_known, win_req_q.valid)
+  `CTDC_COVER(c_window_rmw, win_state_q == WinMerge)
+  `CTDC_COVER(c_irq_set_and_clear,
+              wr_ok && sel == RegIrqStatus && (cmd[NumIrq-1:0] & irq_set) != '0)
+
+  for (genvar c = 0; c < NumCh; c++) begin : gen_sticky
+    `CTDC_ASSERT(a_sticky_set_wins, drift_fault_i[c] |=> sticky_q[c].drift_fault)
+  end
+
+endmodule
