@@ -278,7 +278,9 @@ Calibration
 -----------
 
 Each engine calibrates its own channels one at a time, visiting them
-round-robin in increasing channel order after the last one it visited. It
+round-robin in increasing channel order after the last one it visited. After
+reset engine e shows channel e and visits it first. An engine stays on its
+channel until the table is swapped or marked Ready. It
 skips a channel whose CAL_EN bit is clear or whose shadow bank holds a valid
 table that waits for a swap (state Ready). A calibration runs through these
 states, shown in ``CH_STATUS.CAL_STATE``:
@@ -302,10 +304,14 @@ engine counts calibration results of its selected channel that have ``ovf``
 low, one histogram bin per code, until exactly 2^M have been counted.
 Calibration results of any other channel, and ones with ``ovf`` set, are
 dropped and counted in CAL_STRAY. Results of the selected channel after the
-2^M-th are dropped and counted in CAL_EXCESS.
+2^M-th are dropped and counted in CAL_EXCESS. An engine keeps its last selected
+channel while it is idle (channel e for engine e after reset), so results of
+that channel outside a collection also count in CAL_EXCESS.
 
-A bin that reaches 2^(M - BIN_SHIFT) counts saturates. The collection then ends
-at once and the table fails (``FAIL_SAT``).
+Hits alternate between two histogram banks by cycle parity, and a bin
+saturates when its count in either bank reaches 2^(M - BIN_SHIFT - 1), so at a
+total between half of 2^(M - BIN_SHIFT) and 2^(M - BIN_SHIFT). The collection
+then ends within three cycles and the table fails (``FAIL_SAT``).
 
 If CAL_TIMEOUT monitor strobes pass with no hit counted in between, the
 collection is aborted: the channel is marked starved, the starved interrupt is
@@ -322,7 +328,9 @@ engine writes into the channel's shadow bank
 
 for every k, which is the bin centre (C[k-1] + h[k]/2) / 2^M. It sets k_lo and
 k_hi to the first and last bins with h > 0, L_lo = L[k_lo], L_hi = L[k_hi],
-span = k_hi - k_lo + 1 and w = floor(2^24 / span). The table passes when the
+span = k_hi - k_lo + 1 and w = floor(2^24 / span), saturated at 2^16 - 1
+(only a span below 257 reaches that, and such a table fails). With no hits at
+all the edges and w are 0. The table passes when the
 collection did not saturate, C[2047] = 2^M, and max(SPAN_MIN, 257) <= span <=
 SPAN_MAX. A failing table is never swapped in, sets ``FAIL_SAT``,
 ``FAIL_SPAN`` or ``FAIL_TOTAL`` in CH_STATUS and raises the calibration-fail
@@ -361,8 +369,9 @@ cycles of ``mon_valid_i``, and the change is atomic.
 * A zero count, ``stop <= start``, V >= 2^24, or (with a reference) g >= 4
   keeps the previous gain, sets the sticky ``DRIFT_FAULT`` in CH_STATUS and
   raises the drift interrupt.
-* With CTRL.DRIFT_EN clear every lookup uses g = 1.0. The gain registers go
-  on updating.
+* With CTRL.DRIFT_EN clear every lookup uses g = 1.0, and CH_GAIN reads 1.0.
+  The gains go on being tracked, so setting DRIFT_EN again takes effect at
+  once.
 
 When a collection completes with 2^M hits, the shadow bank's V_ref becomes the
 hit-weighted mean of V over the collection, floor(sum of V_w h_w / 2^M), where
@@ -375,6 +384,11 @@ arrived after the shadow's V_ref and validity were last set. With V_ref = 0
 in the shadow bank, ``GAIN_READY`` follows ``SHADOW_VALID`` at once and g_p =
 1.0. The swap loads g = g_p. A gain computation for a channel that is under way
 when the channel swaps is discarded.
+
+A hit counted in the cycle of a strobe belongs to the window that strobe
+closes. A window whose V faults adds its hits with the last good V of the
+collection (or 0 if there is none yet). A pending gain of 4 or more raises the
+drift fault and leaves ``GAIN_READY`` low.
 
 Software can read and write each bank's V_ref through the LUT window, so a
 stored calibration can be restored with its reference.
@@ -417,8 +431,8 @@ Rebase
 
 Loading the cycle counter or applying a new offset is a rebase. Software
 stages the new values (CNT_LOAD, OFFSET) and writes REBASE. The block then
-picks the first cycle T, at least four cycles after the write, in which no
-event is presented on ``tp_o``. In cycle T:
+picks the first cycle T with T >= w + 5, where w is the setup cycle of the
+REBASE write, in which no event is presented on ``tp_o``. In cycle T:
 
 * a counter load makes ``cycle_o`` equal the loaded value in cycle T
 * a new offset is in effect from cycle T on
@@ -701,7 +715,7 @@ Widths of per-channel fields are NumCh bits, bit c for channel c.
      - CH_GAIN
      - RO
      - 0x400000
-     - [23:0] gain g of the active bank, unsigned 2.22
+     - [23:0] gain g that lookups use, unsigned 2.22
 
 RC counters clear on any write and saturate at their maximum. Every other
 address in 0x000 to 0xFFF is unmapped, including channel blocks of channels
@@ -722,8 +736,13 @@ These accesses end with PSLVERR and have no effect:
   (then no channel swaps)
 * a REBASE write while STATUS.REBASE_BUSY is set
 
-A LUT_DATA or EDGE write to the shadow bank clears the channel's SHADOW_VALID
-and GAIN_READY and returns a Ready channel to Idle.
+A LUT_DATA or EDGE write to the shadow bank, other than EDGE_VREF, clears the
+channel's SHADOW_VALID and GAIN_READY and returns a Ready channel to Idle. An
+EDGE_VREF write to the shadow bank only clears GAIN_READY until the pending
+gain has been computed against the new reference. A partly strobed LUT_DATA or
+EDGE write reads, merges and writes the word, so it takes two window accesses.
+A REBASE write with neither bit set is accepted and does nothing. A SWAP
+command is refused while an automatic swap of that channel is under way.
 
 Where requests meet
 -------------------
@@ -739,7 +758,7 @@ Where requests meet
    * - W1C of an IRQ_STATUS or CH_STATUS bit and a hardware set of it
      - the bit stays set
    * - APB write of TRIG_EN, CAL_EN, HOLDOFF, M and the logic that uses them
-     - the new value is used from the next cycle; M, BIN_SHIFT, SPAN_MIN and SPAN_MAX are sampled at the start of a collection, HOLDOFF when a trigger result arrives
+     - the new value is used from the next cycle; M, BIN_SHIFT and CAL_TIMEOUT are sampled at the start of a collection, SPAN_MIN and SPAN_MAX at the start of its scan, HOLDOFF when a trigger result arrives
    * - CAL_EN cleared during a calibration
      - the calibration runs to its end; the channel is not visited again
    * - swap and a lookup on the channel

@@ -1,0 +1,55 @@
+# Crescent-TDC build targets. Outputs go to build/.
+
+SHELL      := bash
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+RTL_F      := rtl/ctdc.f
+TOP        := ctdc_top
+LARGE      := -GNumCh=8 -GNumEng=2
+SMALL      := -GNumCh=2 -GNumEng=1
+VLT_WAIVE  := rtl/lint/ctdc.vlt
+export TMPDIR := /tmp
+
+.PHONY: all ci lint elab test test-long mutants mutants-draw synth pnr clean
+
+all: lint elab test
+
+# Units whose own tests pass take part in the mutant run.
+MUTANT_UNITS ?= ingress,lut,drift,merge,hist,cdf,seq
+
+ci: lint elab test mutants
+
+# LINT
+lint:
+	verilator --lint-only -Wall $(VLT_WAIVE) -f $(RTL_F) --top-module $(TOP) $(LARGE)
+	verilator --lint-only -Wall $(VLT_WAIVE) -f $(RTL_F) --top-module $(TOP) $(SMALL)
+	slang -f $(RTL_F) --top $(TOP) -G NumCh=8 -G NumEng=2 --error-limit=50 -Weverything
+	slang -f $(RTL_F) --top $(TOP) -G NumCh=2 -G NumEng=1 --error-limit=50 -Weverything
+
+# ELABORATION CHECKS
+elab:
+	bash scripts/elab.sh $(BUILD)/elab
+
+# SIMULATION
+test:
+	bash scripts/regress.sh $(BUILD)/sim dv/tests/regress.list dv/tests/regress_b.list
+
+test-long:
+	bash scripts/regress.sh $(BUILD)/sim dv/tests/regress_long.list
+
+# MUTANTS
+mutants:
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) --units $(MUTANT_UNITS)
+
+mutants-draw:
+	python3 scripts/mutants.py draw
+
+# SYNTHESIS AND LAYOUT
+synth:
+	bash syn/run.sh synth $(BUILD)/syn
+
+pnr:
+	bash syn/run.sh pnr $(BUILD)/syn
+
+clean:
+	rm -rf $(BUILD)

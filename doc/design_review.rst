@@ -1,0 +1,164 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only
+the requirements and the plan. They worked concrete cases through it and
+reported each fault with the case that shows it. A second review of the plan
+added six more cases. The table keeps every finding, the fix now in the
+design, and the test or run that covers it. Test names are those of the run
+lists in ``dv/tests``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 27 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - With the rings 2% slow, intervals just above T_ref give codes below the
+       first calibrated bin (and 2% fast, above the last). A flat table there
+       leaves errors of 44 to 89 ps and misses the drift target.
+     - high
+     - The lookup extends the table linearly past k_lo and k_hi with the mean
+       step w, which the CDF computes after the scan and which is swapped with
+       the bank.
+     - ``extrapolate``, ``drift``
+   * - R2
+     - A channel that never enters holdoff, or one with HOLDOFF at its
+       minimum, gives its collection no hit, so the engine never reaches its
+       other channels.
+     - high
+     - A watchdog aborts a collection with no hit for CAL_TIMEOUT windows,
+       clears the banks, marks the channel starved and moves on. The holdoff
+       needed for calibration is stated in the interface.
+     - ``cal_starve``
+   * - R3
+     - Read, register, increment and write taken one cycle each write back on
+       the read parity of the bank, so at one hit per cycle every read meets a
+       write and hits are lost.
+     - high
+     - Read in t, register in t+1, increment in t+2, write in t+3. The gap is
+       odd, so one forwarding compare per bank covers every case.
+     - ``unit_hist``
+   * - R4
+     - Clearing and setting TRIG_EN during a conversion lets the macro re-arm,
+       and the second result meets a full pending register. A late result
+       that is dropped never lowers the arm, so the channel stays disarmed.
+     - high
+     - One arming state machine per channel. Every trigger result lowers the
+       arm, any other fall keeps it low for 64 cycles, and each arm rises only
+       after the other has been low for 64 cycles.
+     - ``arming``
+   * - R5
+     - An offset or counter change between two groups steps the stream back in
+       time, and an offset applied at once can give one event the old integer
+       part and the new fraction.
+     - medium
+     - A rebase is applied in a cycle with no event presented and is logged by
+       a marker in that slot. Ordering holds between markers.
+     - ``rebase``, ``stream_rebase``
+   * - R6
+     - A stuck arbiter puts every calibration hit in one bin. The total is
+       2^M and the table is monotone, so it would be swapped in and move every
+       timestamp by up to 2.2 ns.
+     - medium
+     - A bin reaching 2^(M - BIN_SHIFT) fails the table, and so does a span
+       outside SPAN_MIN to SPAN_MAX.
+     - ``cal_stuck``
+   * - R7
+     - An identity table after reset is up to 14 samples off until the first
+       calibration.
+     - medium
+     - Bank 0 is filled with the nominal linear table for the 4 ps step after
+       reset.
+     - ``extrapolate``
+   * - R8
+     - A manual swap long after its collection loaded g = 1.0 while the rings
+       had drifted, so timestamps jump by up to 44 ps.
+     - medium
+     - The pending gain of a waiting table is computed every window, and the
+       swap loads it. A swap needs GAIN_READY.
+     - ``drift_manual``
+   * - R9
+     - Every channel without a reference raised the drift fault each window,
+       hiding real faults.
+     - medium
+     - No reference is status (NO_REF) with g = 1.0, not a fault.
+     - ``drift_noref``
+   * - R10
+     - At the macro's own calibration rate an M = 22 collection of every
+       channel takes hundreds of millions of cycles, which no simulation
+       finishes.
+     - medium
+     - The testbench's calibration source reaches one hit per cycle, as the
+       macro contract allows. The per-landing runs calibrate one channel per
+       engine, and the full runs are in ``make test-long``.
+     - ``cal_accuracy``, ``make test-long``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 27 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The table averages the whole collection, but the reference was the
+       Vernier difference at its end. A 0.2% ramp during an M = 22 collection
+       leaves 2 to 4 ps of error until the next calibration.
+     - medium
+     - The reference of a collection is the mean of V over its windows,
+       weighted by the hits counted in each. Since the hits add up to 2^M, the
+       mean is a shift. A waiting table gets its gain from the latest window.
+     - ``drift_ramp``
+   * - S2
+     - A table restored through the window had no drift reference, so it ran
+       with g = 1.0 on drifted rings, or picked up another table's reference.
+     - medium
+     - Each bank keeps its own V_ref, readable and writable as EDGE_VREF. A
+       restored table gets its gain from that reference before it can be
+       swapped.
+     - ``cal_swaps``
+   * - S3
+     - A manual swap could activate a failed, half-written or uninitialized
+       bank.
+     - high
+     - Each channel has a shadow-valid flag, cleared at reset, at the start of
+       a collection and by any window write, and set by a passing calibration
+       or SHADOW_LOADED. SWAP is refused with PSLVERR without it.
+     - ``cal_swaps``, ``regs``
+   * - S4
+     - A rebase applied while a group sat between the subtraction and the
+       output left that group with the old offset behind the rebase marker.
+     - medium
+     - The subtraction sits in the output register stage, and a rebase is
+       applied in a cycle in which that stage presents nothing.
+     - ``rebase``
+   * - S5
+     - A rebase while the FIFO is full had no place in the log, and later
+       drops merged with earlier ones across it.
+     - medium
+     - Three pending marker slots (gap before, rebase, gap after) are written
+       in order as room frees. A second rebase is refused until the first is
+       logged.
+     - ``stream_rebase``
+   * - S6
+     - The 64-cycle wait after a trigger fall before ``cal_arm`` may rise,
+       together with the 64-cycle margin at the end of holdoff, needed about
+       130 cycles of holdoff beyond the result age, not the 66 stated.
+     - medium
+     - After a fall caused by a trigger result ``cal_arm`` may rise in the
+       next cycle, because no conversion is then in flight. The 64-cycle wait
+       stays for falls caused by TRIG_EN.
+     - ``cal_holdoff``

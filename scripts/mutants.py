@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+"""Draw and run the one-line RTL mutants listed in dv/mutants/mutants.tsv."""
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+HEADER = ("# Deliberate test bugs. Each row is a one-line fault that is applied to a copy of rtl/ and\n"
+          "# must be caught by the named test. The design itself never contains them.\n")
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+
+UNITS = {
+    "ingress": ["rtl/ctdc_ingress.sv"],
+    "lut": ["rtl/ctdc_lut.sv", "rtl/ctdc_lut_channel.sv"],
+    "drift": ["rtl/ctdc_drift.sv", "rtl/ctdc_gain_mul.sv", "rtl/ctdc_divider.sv"],
+    "merge": ["rtl/ctdc_merge.sv", "rtl/ctdc_sort.sv", "rtl/ctdc_stream_fifo.sv"],
+    "hist": ["rtl/ctdc_hist.sv"],
+    "cdf": ["rtl/ctdc_cdf.sv", "rtl/ctdc_step_div.sv"],
+    "seq": ["rtl/ctdc_seq.sv", "rtl/ctdc_regs.sv", "rtl/ctdc_arm.sv", "rtl/ctdc_sched.sv"],
+}
+
+# Fixed operator list, tried in this order on a drawn line.
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r" >= ", " > "),
+    (r" > ", " >= "),
+    (r" < ", " <= "),
+    (r" \+ 1", " + 2"),
+    (r" - 1", " - 2"),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!\s*(?=[a-z(])", ""),
+    (r"~(?=[a-z(])", ""),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+]
+
+CONTROL = re.compile(r"\b(if|case|state|valid|ready|req|ack|busy|done|start|en|arm|last|pend|full|empty|"
+                     r"swap|init|load|count|cnt)\w*", re.IGNORECASE)
+SKIP = re.compile(r"^\s*(//|`|module|endmodule|import|parameter|localparam|input|output|logic|typedef|"
+                  r"function|endfunction|task|endtask|begin|end|else\s*$|default|assert|cover|\)|\(|case|"
+                  r"endcase|generate|endgenerate|genvar|for\s*\()")
+
+
+def read_table():
+    rows = []
+    if not os.path.exists(TABLE):
+        return rows
+    with open(TABLE) as handle:
+        for text in handle:
+            if text.startswith("#") or not text.strip():
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if fields[0] == "id":
+                continue
+            rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
+    return rows
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write(HEADER)
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row[c] for c in COLUMNS) + "\n")
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, text)
+        if match:
+            return text[:match.start()] + replacement + text[match.end():]
+    return None
+
+
+def candidates():
+    pool = {"control": [], "data": []}
+    for unit, files in UNITS.items():
+        for path in files:
+            if not os.path.exists(path):
+                continue
+            with open(path) as handle:
+                lines = handle.readlines()
+            for number, text in enumerate(lines, 1):
+                body = text.split("//")[0].rstrip()
+                if not body.strip() or SKIP.match(body) or "CTDC_" in body:
+                    continue
+                if mutate(body) is None:
+                    continue
+                kind = "control" if CONTROL.search(body) else "data"
+                pool[kind].append(f"{unit}\t{path}\t{number}")
+    return pool
+
+
+def shuf(items, count, seed_text):
+    if not items:
+        return []
+    seed_file = f"/tmp/ctdc_mutant_seed_{os.getpid()}"
+    with open(seed_file, "wb") as handle:
+        handle.write((seed_text * 4096).encode())
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={seed_file}"],
+                            input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    os.remove(seed_file)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = candidates()
+    new_rows = []
+    for kind in ("control", "data"):
+        fresh = [item for item in pool[kind] if tuple(item.split("\t")[1:3]) not in taken]
+        for item in shuf(fresh, args.count // 2, f"crescent-{kind}-{len(rows)}"):
+            unit, path, number = item.split("\t")
+            with open(path) as handle:
+                text = handle.readlines()[int(number) - 1].split("//")[0].rstrip()
+            new_rows.append({"unit": unit, "file": path, "line": number, "kind": kind,
+                             "old": text.strip(), "new": mutate(text).strip(),
+                             "test": args.default_test, "waiver": ""})
+    next_id = len(rows) + 1
+    for row in sorted(new_rows, key=lambda r: (r["file"], int(r["line"]))):
+        row["id"] = f"M{next_id:02d}"
+        next_id += 1
+        rows.append(row)
+    write_table(rows)
+    print(f"{len(new_rows)} rows added, {len(rows)} in the table")
+
+
+def run_row(row, build, jobs):
+    work = os.path.join(build, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ("rtl", "dv", "scripts"):
+        shutil.copytree(item, os.path.join(work, item))
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"]) - 1
+    if number >= len(lines) or row["old"] not in lines[number]:
+        return "gone"
+    lines[number] = lines[number].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    test, size, seed = (row["test"].split() + ["large", "1"])[:3]
+    with open(os.path.join(work, "run.list"), "w") as handle:
+        handle.write(f"{test} {size} {seed}\n")
+    env = dict(os.environ, JOBS=str(jobs), RUN_TIMEOUT="900")
+    result = subprocess.run(["bash", "scripts/regress.sh", "sim", "run.list"], cwd=work, env=env,
+                            capture_output=True, text=True)
+    with open(os.path.join(work, "run.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    if "build" in result.stdout and "FAIL (see" in result.stdout:
+        return "no build"
+    if "wall-clock timeout" in open_all_logs(work):
+        return "timeout"
+    return "killed" if result.returncode != 0 else "survived"
+
+
+def open_all_logs(work):
+    text = ""
+    log_dir = os.path.join(work, "sim", "log")
+    if os.path.isdir(log_dir):
+        for name in os.listdir(log_dir):
+            with open(os.path.join(log_dir, name), errors="replace") as handle:
+                text += handle.read()
+    return text
+
+
+def run(args):
+    from concurrent.futures import ThreadPoolExecutor
+    rows = [row for row in read_table() if row["unit"] in args.units.split(",")] if args.units else read_table()
+    if not rows:
+        print("no mutants to run")
+        return 1
+    parallel = max(1, args.jobs // 2)
+    with ThreadPoolExecutor(max_workers=parallel) as pool:
+        outcomes = list(pool.map(lambda row: run_row(row, args.build, 2), rows))
+    bad = 0
+    waived = 0
+    for row, outcome in zip(rows, outcomes):
+        note = ""
+        if outcome == "survived" and row["waiver"]:
+            waived += 1
+            note = f" (waived: {row['waiver']})"
+        elif outcome != "killed":
+            bad += 1
+        print(f"{row['id']} {row['unit']:8s} {row['file']}:{row['line']} {outcome}{note}")
+    killed = sum(1 for outcome in outcomes if outcome == "killed")
+    print(f"mutants: {killed} killed, {waived} waived, {bad} not killed")
+    if waived > 2:
+        print("more than two waivers")
+        bad += 1
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_cmd = sub.add_parser("draw")
+    draw_cmd.add_argument("--count", type=int, default=30)
+    draw_cmd.add_argument("--default-test", default="latency large 1")
+    run_cmd = sub.add_parser("run")
+    run_cmd.add_argument("--build", default="build/mutants")
+    run_cmd.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_cmd.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
