@@ -22,6 +22,17 @@ UNITS = {
     "seq": ["rtl/ctdc_seq.sv", "rtl/ctdc_regs.sv", "rtl/ctdc_arm.sv", "rtl/ctdc_sched.sv"],
 }
 
+# First test tried on each unit's mutants; the table names the test that catches each one.
+UNIT_TEST = {
+    "ingress": "latency small 2",
+    "lut": "extrapolate small 8",
+    "drift": "drift_fault small 12",
+    "merge": "stream small 14",
+    "hist": "unit_hist large 1",
+    "cdf": "unit_hist large 1",
+    "seq": "arming small 10",
+}
+
 # Fixed operator list, tried in this order on a drawn line.
 OPERATORS = [
     (r"==", "!="),
@@ -91,7 +102,8 @@ def candidates():
                 lines = handle.readlines()
             for number, text in enumerate(lines, 1):
                 body = text.split("//")[0].rstrip()
-                if not body.strip() or SKIP.match(body) or "CTDC_" in body:
+                if not body.strip() or SKIP.match(body) or "CTDC_" in body or ": gen_" in body \
+                        or "rst_ni" in body or "|->" in body or "|=>" in body:
                     continue
                 if mutate(body) is None:
                     continue
@@ -117,15 +129,15 @@ def draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     pool = candidates()
     new_rows = []
-    for kind in ("control", "data"):
-        fresh = [item for item in pool[kind] if tuple(item.split("\t")[1:3]) not in taken]
-        for item in shuf(fresh, args.count // 2, f"crescent-{kind}-{len(rows)}"):
-            unit, path, number = item.split("\t")
-            with open(path) as handle:
-                text = handle.readlines()[int(number) - 1].split("//")[0].rstrip()
-            new_rows.append({"unit": unit, "file": path, "line": number, "kind": kind,
-                             "old": text.strip(), "new": mutate(text).strip(),
-                             "test": args.default_test, "waiver": ""})
+    units = list(UNITS)
+    for position, unit in enumerate(units):
+        share = args.count // len(units) + (1 if position < args.count % len(units) else 0)
+        for kind_index, kind in enumerate(("control", "data")):
+            want = (share + (kind_index + position) % 2) // 2 if share % 2 else share // 2
+            fresh = [item for item in pool[kind]
+                     if item.startswith(unit + "\t") and tuple(item.split("\t")[1:3]) not in taken]
+            chosen = shuf(fresh, want, f"crescent-{unit}-{kind}-{len(rows)}")
+            new_rows.extend(make_row(item, kind, args) for item in chosen)
     next_id = len(rows) + 1
     for row in sorted(new_rows, key=lambda r: (r["file"], int(r["line"]))):
         row["id"] = f"M{next_id:02d}"
@@ -133,6 +145,14 @@ def draw(args):
         rows.append(row)
     write_table(rows)
     print(f"{len(new_rows)} rows added, {len(rows)} in the table")
+
+
+def make_row(item, kind, args):
+    unit, path, number = item.split("\t")
+    with open(path) as handle:
+        text = handle.readlines()[int(number) - 1].split("//")[0].rstrip()
+    return {"unit": unit, "file": path, "line": number, "kind": kind, "old": text.strip(),
+            "new": mutate(text).strip(), "test": UNIT_TEST[unit], "waiver": ""}
 
 
 def run_row(row, build, jobs):
@@ -207,7 +227,6 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_cmd = sub.add_parser("draw")
     draw_cmd.add_argument("--count", type=int, default=30)
-    draw_cmd.add_argument("--default-test", default="latency large 1")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--build", default="build/mutants")
     run_cmd.add_argument("--jobs", type=int, default=os.cpu_count())
