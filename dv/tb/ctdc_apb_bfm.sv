@@ -1,0 +1,120 @@
+// APB4 master model with a wait-state limit.
+module ctdc_apb_bfm
+  import ctdc_pkg::*;
+(
+    input  logic                    clk_i,
+    input  longint                  cycle_i,    // cycle ending at this edge
+    output logic                    psel_o,
+    output logic                    penable_o,
+    output logic                    pwrite_o,
+    output logic   [  ApbAddrW-1:0] paddr_o,
+    output logic   [  ApbDataW-1:0] pwdata_o,
+    output logic   [ApbDataW/8-1:0] pstrb_o,
+    output logic   [           2:0] pprot_o,
+    input  logic   [  ApbDataW-1:0] prdata_i,
+    input  logic                    pready_i,
+    input  logic                    pslverr_i
+);
+
+  timeunit 1fs; timeprecision 1fs;
+
+  int unsigned     max_wait = 8192;
+  int unsigned     errors = 0;
+  longint          last_setup_cycle = -1;
+  int unsigned     last_waits = 0;
+  longint unsigned transfers = 0;
+
+  initial begin
+    psel_o = 1'b0;
+    penable_o = 1'b0;
+    pwrite_o = 1'b0;
+    paddr_o = '0;
+    pwdata_o = '0;
+    pstrb_o = '0;
+    pprot_o = '0;
+  end
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR %m cycle %0d: %s", cycle_i, msg);
+  endfunction
+
+  // Signals change at falling edges, away from the edges at which the block samples them. A
+  // transfer called right after a rising edge has its setup phase in the cycle that edge starts,
+  // and transfers called back to back leave no idle cycle between them.
+  bit active = 1'b0;
+
+  always @(negedge clk_i) begin
+    if (!active) begin
+      psel_o = 1'b0;
+      penable_o = 1'b0;
+    end
+  end
+
+  task automatic xfer(input bit is_write, input logic [ApbAddrW-1:0] addr,
+                      input logic [ApbDataW-1:0] wdata, input logic [ApbDataW/8-1:0] strb,
+                      output logic [ApbDataW-1:0] rdata, output bit err);
+    int unsigned waits;
+    active = 1'b1;
+    @(negedge clk_i);
+    psel_o = 1'b1;
+    penable_o = 1'b0;
+    pwrite_o = is_write;
+    paddr_o = addr;
+    pwdata_o = is_write ? wdata : ApbDataW'($urandom);
+    pstrb_o = is_write ? strb : '0;
+    pprot_o = 3'($urandom);
+    last_setup_cycle = cycle_i;
+    @(negedge clk_i);
+    penable_o = 1'b1;
+    waits = 0;
+    forever begin
+      @(posedge clk_i);
+      if (pready_i === 1'b1) break;
+      waits++;
+      if (waits > max_wait) begin
+        fail($sformatf("no PREADY after %0d wait states at 0x%03h", waits, addr));
+        break;
+      end
+    end
+    last_waits = waits;
+    rdata = prdata_i;
+    err = (pslverr_i === 1'b1);
+    if ($isunknown({pslverr_i, is_write ? 32'h0 : prdata_i})) begin
+      fail($sformatf("unknown response at 0x%03h", addr));
+    end
+    transfers++;
+    active = 1'b0;
+  endtask
+
+  task automatic write(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data,
+                       input logic [ApbDataW/8-1:0] strb = '1, input bit expect_err = 1'b0);
+    logic [ApbDataW-1:0] rdata;
+    bit                  err;
+    xfer(1'b1, addr, data, strb, rdata, err);
+    if (err != expect_err) begin
+      fail($sformatf("write 0x%03h = 0x%08h: PSLVERR %0d, expected %0d", addr, data, err, expect_err
+           ));
+    end
+  endtask
+
+  task automatic read(input logic [ApbAddrW-1:0] addr, output logic [ApbDataW-1:0] data,
+                      input bit expect_err = 1'b0);
+    bit err;
+    xfer(1'b0, addr, '0, '0, data, err);
+    if (err != expect_err) begin
+      fail($sformatf("read 0x%03h: PSLVERR %0d, expected %0d", addr, err, expect_err));
+    end
+  endtask
+
+  task automatic read_check(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] expected,
+                            input logic [ApbDataW-1:0] mask = '1);
+    logic [ApbDataW-1:0] data;
+    read(addr, data);
+    if ((data & mask) !== (expected & mask)) begin
+      fail($sformatf(
+           "read 0x%03h = 0x%08h, expected 0x%08h under mask 0x%08h", addr, data, expected, mask));
+    end
+  endtask
+
+endmodule

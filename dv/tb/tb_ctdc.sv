@@ -1,0 +1,297 @@
+// Top-level testbench of Crescent-TDC.
+module tb_ctdc
+  import ctdc_pkg::*;
+  import ctdc_ref_pkg::*;
+#(
+    parameter int unsigned NumCh  = 8,
+    parameter int unsigned NumEng = 2
+);
+
+  timeunit 1fs; timeprecision 1fs;
+
+  localparam int unsigned FifoDepth = (NumCh == 8) ? 72 : 66;
+  localparam longint DefaultMaxCycles = 2_000_000;
+
+  // CLOCK, RESET AND CYCLE NUMBER
+  logic   clk = 1'b0;
+  logic   rst_ni;
+  longint cyc = -1;  // cycle ending at the current edge, -1 in reset
+  int     high_edges;
+  longint edge_count = 0;
+  longint max_cycles;
+
+  always #(TRefFs / 2) clk = ~clk;
+
+  // Reset falls before the first edge, so the asynchronous reset of every flop sees an edge.
+  initial begin
+    rst_ni = 1'b1;
+    #(TRefFs / 4);
+    rst_ni = 1'b0;
+  end
+
+  // Cycle 0 starts at the second rising edge that sees rst_ni high.
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_edges <= 0;
+      cyc <= -1;
+    end else begin
+      if (high_edges < 2) high_edges <= high_edges + 1;
+      if (high_edges == 1) cyc <= 0;
+      else if (high_edges == 2) cyc <= cyc + 1;
+    end
+  end
+
+  // DUT
+  logic       [     NumCh-1:0] trig_arm;
+  logic       [     NumCh-1:0] cal_arm;
+  tag_t                        tag;
+  logic                        mon_strobe;
+  macro_res_t [     NumCh-1:0] macro_res;
+  truth_t     [     NumCh-1:0] truth;
+  logic                        mon_valid;
+  mon_count_t [     NumCh-1:0] mon_count;
+  tp_lane_t   [     NumCh-1:0] tp;
+  cyc_t                        cycle_cnt;
+  logic                        axis_tvalid;
+  logic                        axis_tready;
+  logic       [   StreamW-1:0] axis_tdata;
+  logic                        axis_tlast;
+  logic                        psel;
+  logic                        penable;
+  logic                        pwrite;
+  logic       [  ApbAddrW-1:0] paddr;
+  logic       [  ApbDataW-1:0] pwdata;
+  logic       [ApbDataW/8-1:0] pstrb;
+  logic       [           2:0] pprot;
+  logic       [  ApbDataW-1:0] prdata;
+  logic                        pready;
+  logic                        pslverr;
+  logic                        irq;
+
+  ctdc_top #(
+      .NumCh (NumCh),
+      .NumEng(NumEng)
+  ) u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_ni),
+      .trig_arm_o   (trig_arm),
+      .cal_arm_o    (cal_arm),
+      .tag_o        (tag),
+      .mon_strobe_o (mon_strobe),
+      .macro_res_i  (macro_res),
+      .mon_valid_i  (mon_valid),
+      .mon_count_i  (mon_count),
+      .tp_o         (tp),
+      .cycle_o      (cycle_cnt),
+      .axis_tvalid_o(axis_tvalid),
+      .axis_tready_i(axis_tready),
+      .axis_tdata_o (axis_tdata),
+      .axis_tlast_o (axis_tlast),
+      .psel_i       (psel),
+      .penable_i    (penable),
+      .pwrite_i     (pwrite),
+      .paddr_i      (paddr),
+      .pwdata_i     (pwdata),
+      .pstrb_i      (pstrb),
+      .pprot_i      (pprot),
+      .prdata_o     (prdata),
+      .pready_o     (pready),
+      .pslverr_o    (pslverr),
+      .irq_o        (irq)
+  );
+
+  // MODELS
+  ctdc_macro_bfm #(
+      .NumCh(NumCh)
+  ) u_macro (
+      .clk_i       (clk),
+      .rst_ni      (rst_ni),
+      .cycle_i     (cyc),
+      .trig_arm_i  (trig_arm),
+      .cal_arm_i   (cal_arm),
+      .tag_i       (tag),
+      .mon_strobe_i(mon_strobe),
+      .macro_res_o (macro_res),
+      .truth_o     (truth),
+      .mon_valid_o (mon_valid),
+      .mon_count_o (mon_count)
+  );
+
+  ctdc_apb_bfm u_apb (
+      .clk_i    (clk),
+      .cycle_i  (cyc),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .paddr_o  (paddr),
+      .pwdata_o (pwdata),
+      .pstrb_o  (pstrb),
+      .pprot_o  (pprot),
+      .prdata_i (prdata),
+      .pready_i (pready),
+      .pslverr_i(pslverr)
+  );
+
+  ctdc_axis_sink u_axis (
+      .clk_i   (clk),
+      .rst_ni  (rst_ni),
+      .cycle_i (cyc),
+      .tvalid_i(axis_tvalid),
+      .tready_o(axis_tready),
+      .tdata_i (axis_tdata),
+      .tlast_i (axis_tlast)
+  );
+
+  ctdc_scoreboard #(
+      .NumCh    (NumCh),
+      .FifoDepth(FifoDepth)
+  ) u_sb (
+      .clk_i        (clk),
+      .rst_ni       (rst_ni),
+      .cycle_i      (cyc),
+      .macro_res_i  (macro_res),
+      .truth_i      (truth),
+      .trig_arm_i   (trig_arm),
+      .cal_arm_i    (cal_arm),
+      .tag_i        (tag),
+      .mon_strobe_i (mon_strobe),
+      .tp_i         (tp),
+      .cycle_cnt_i  (cycle_cnt),
+      .axis_tvalid_i(axis_tvalid),
+      .axis_tready_i(axis_tready),
+      .axis_tdata_i (axis_tdata),
+      .axis_tlast_i (axis_tlast),
+      .irq_i        (irq),
+      .psel_i       (psel),
+      .penable_i    (penable),
+      .pwrite_i     (pwrite),
+      .paddr_i      (paddr),
+      .pwdata_i     (pwdata),
+      .pstrb_i      (pstrb),
+      .prdata_i     (prdata),
+      .pready_i     (pready),
+      .pslverr_i    (pslverr)
+  );
+
+  // TEST SUPPORT
+  int unsigned seed;
+  string       test_name;
+  int unsigned tb_errors = 0;
+
+  function automatic void tb_error(string msg);
+    tb_errors++;
+    if (tb_errors <= 20) $display("ERROR cycle %0d: %s", cyc, msg);
+  endfunction
+
+  function automatic void tb_info(string msg);
+    $display("[%0d] %s", cyc, msg);
+  endfunction
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Asserts reset away from the clock edges and returns at the edge that starts cycle 0.
+  task automatic tb_reset(int cycles = 4);
+    @(negedge clk);
+    #(TRefFs / 7);
+    rst_ni = 1'b0;
+    repeat (cycles) @(negedge clk);
+    #(TRefFs / 5);
+    rst_ni = 1'b1;
+    do @(posedge clk); while (high_edges != 1);
+  endtask
+
+  task automatic wait_init(int limit = 3 * InitCycles);
+    logic   [31:0] status;
+    longint        start;
+    start = cyc;
+    do begin
+      u_apb.read(RegStatus, status);
+      if (cyc - start > limit) begin
+        tb_error("STATUS.INIT_DONE never set");
+        break;
+      end
+    end while (!status[StatusInitDone]);
+  endtask
+
+  task automatic tb_start(logic [NumCh-1:0] trig_mask);
+    tb_reset();
+    wait_init();
+    u_apb.write(RegTrigEn, 32'(trig_mask));
+  endtask
+
+  // Waits until every accepted trigger has been presented and the stream has emptied. A result
+  // leaves the macro model one edge before the scoreboard sees it, so the quiet state must hold
+  // for two edges in a row.
+  function automatic bit quiet();
+    return u_macro.idle() && u_sb.in_flight() == 0 && u_sb.stream.expect_q.size() == 0;
+  endfunction
+
+  task automatic drain(int limit = 4000);
+    int waited;
+    int quiet_edges;
+    waited = 0;
+    quiet_edges = 0;
+    while (quiet_edges < 2 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+      quiet_edges = quiet() ? quiet_edges + 1 : 0;
+    end
+    if (waited >= limit) begin
+      tb_error($sformatf(
+               "not drained after %0d cycles: %0d events in flight, %0d groups unlogged",
+               limit,
+               u_sb.in_flight(),
+               u_sb.stream.expect_q.size()
+               ));
+    end
+  endtask
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    edge_count++;
+    if (edge_count > max_cycles) begin
+      tb_error($sformatf("watchdog: %0d cycles", max_cycles));
+      tb_finish();
+    end
+  end
+
+  // TESTS
+  `include "ctdc_tests_trigger.svh"
+  `include "ctdc_tests_cal.svh"
+  `include "ctdc_tests_stream.svh"
+  `include "ctdc_tests_regs.svh"
+
+  function automatic void tb_finish();
+    int unsigned total;
+    u_sb.end_check();
+    total = tb_errors + u_sb.errors + u_apb.errors + u_axis.errors;
+    $display("%s: %0d cycles, %0d triggers accepted, %0d events checked, latency 72 on %0d",
+             test_name, edge_count, u_sb.accepted, u_sb.events, u_sb.latency_hist[Latency]);
+    if (total == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", total);
+      $fatal(1, "%s failed", test_name);
+    end
+  endfunction
+
+  initial begin
+    bit found;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "latency";
+    if (!$value$plusargs("MAXCYC=%d", max_cycles)) max_cycles = DefaultMaxCycles;
+    void'($urandom(seed));
+    $display("test %s, seed %0d, NumCh %0d, NumEng %0d", test_name, seed, NumCh, NumEng);
+    found = 1'b0;
+    run_trigger_test(test_name, found);
+    if (!found) run_cal_test(test_name, found);
+    if (!found) run_stream_test(test_name, found);
+    if (!found) run_regs_test(test_name, found);
+    if (!found) tb_error($sformatf("unknown test %s", test_name));
+    tb_finish();
+  end
+
+endmodule
