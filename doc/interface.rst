@@ -419,12 +419,23 @@ Drops
 A group is written whole, after any pending markers, when the FIFO has room
 for the markers and the group in the cycle the group is presented. Otherwise
 the group is dropped whole, its events are added to DROP_EVENTS, the drop
-interrupt is raised, and a gap marker becomes pending (or the pending one grows
-by the group's size and takes the group's last timestamp). Pending markers are
-written in order as room frees. Records therefore leave in the order of the
-events they describe, so the stream is nondecreasing in time between rebase
-markers. The trigger-position bus never waits for the FIFO. With
-``axis_tready_i`` held high, no group is ever dropped.
+interrupt is raised, and a gap marker becomes pending. While a gap marker is
+pending, every further dropped group adds its size to the marker's count and
+gives the marker its last timestamp.
+
+A pending gap marker is written in the same cycle as the next group that is
+kept, ahead of it, or on its own once the FIFO has room for the marker and a
+full group of NumCh records. A run of dropped groups with no kept event or
+rebase marker between them is therefore logged as one gap marker. A pending
+rebase marker is written as soon as the markers ahead of it have been written
+and it fits. Records leave in the order of the events they describe, so the
+stream is nondecreasing in time between rebase markers. The trigger-position
+bus never waits for the FIFO. With ``axis_tready_i`` held high, no group is
+ever dropped.
+
+Room is counted as the free entries at the start of the cycle, at most NumCh +
+1 records are written in one cycle, and the AXI4-Stream output register holds
+one record beyond the FIFO depth.
 
 Rebase
 ------
@@ -758,7 +769,7 @@ Where requests meet
    * - W1C of an IRQ_STATUS or CH_STATUS bit and a hardware set of it
      - the bit stays set
    * - APB write of TRIG_EN, CAL_EN, HOLDOFF, M and the logic that uses them
-     - the new value is used from the next cycle; M, BIN_SHIFT and CAL_TIMEOUT are sampled at the start of a collection, SPAN_MIN and SPAN_MAX at the start of its scan, HOLDOFF when a trigger result arrives
+     - the new value is used from the next cycle; M, BIN_SHIFT and CAL_TIMEOUT are sampled at the start of a collection, SPAN_MIN and SPAN_MAX at the start of its scan, and HOLDOFF in cycle A + 1 for a trigger result presented in cycle A
    * - CAL_EN cleared during a calibration
      - the calibration runs to its end; the channel is not visited again
    * - swap and a lookup on the channel

@@ -118,20 +118,37 @@ module ctdc_stream_fifo
   count_t count;
   slots_t room;  // records that can be written this cycle
   slots_t wanted;
-  slots_t marks_written;
   logic   group_fits;
+  logic   keep;
   logic   drop;
+  logic   pre_room;
+  logic   pre_written;
+  logic   rebase_written;
+  logic   post_written;
+  slots_t marks_written;
   slots_t num_written;
 
-  assign count         = count_t'(Depth) - free_q;
-  assign room          = (free_q > count_t'(NumBanks)) ? slots_t'(NumBanks) : slots_t'(free_q);
-  assign wanted        = slots_t'(mark_count) + slots_t'(group_size_i);
-  assign group_fits    = wanted <= room;
-  assign marks_written = (slots_t'(mark_count) <= room) ? slots_t'(mark_count) : room;
-  assign drop          = (group_size_i != '0) & ~group_fits;
-  assign num_written   = group_fits ? wanted : marks_written;
+  assign count          = count_t'(Depth) - free_q;
+  assign room           = (free_q > count_t'(NumBanks)) ? slots_t'(NumBanks) : slots_t'(free_q);
+  assign wanted         = slots_t'(mark_count) + slots_t'(group_size_i);
+  assign group_fits     = wanted <= room;
+  assign keep           = (group_size_i != '0) & group_fits;
+  assign drop           = (group_size_i != '0) & ~group_fits;
 
-  assign drop_events_o = drop ? group_size_i : '0;
+  // A gap marker goes in ahead of a kept group, or alone with room left for a full group behind
+  // it. Written any earlier, it lets the next group of the same run drop and log a second marker.
+  assign pre_room       = free_q >= count_t'(NumCh + 1);
+  assign pre_written    = pre_valid_q & (keep | pre_room);
+  assign rebase_written = rebase_valid & (keep | (pre_valid_q ? pre_written : free_q != '0));
+
+  // The gap after a rebase waits for a kept group, or moves up once the rebase is written. It
+  // never has room alone in the rebase's cycle, because the FIFO frees at most one record a cycle.
+  assign post_written   = post_valid_q & keep;
+
+  assign marks_written  = slots_t'(pre_written) + slots_t'(rebase_written) + slots_t'(post_written);
+  assign num_written    = keep ? wanted : marks_written;
+
+  assign drop_events_o  = drop ? group_size_i : '0;
 
   // WRITE LIST
   // Position j of the list goes to bank wr_bank + j. Markers come first, then the group.
@@ -215,9 +232,6 @@ module ctdc_stream_fifo
   end
 
   // MARKER UPDATE
-  logic  pre_written;
-  logic  rebase_written;
-  logic  post_written;
   logic  rebase_left;
   logic  base_valid;  // gap left ahead of any new drop once the rebase is gone
   lost_t base_lost;
@@ -228,10 +242,7 @@ module ctdc_stream_fifo
   lost_t post_grown;
   lost_t grown_lost;
 
-  assign pre_written    = pre_valid_q & (marks_written >= slots_t'(1));
-  assign rebase_written = rebase_valid & (marks_written >= slots_t'(pre_valid_q) + slots_t'(1));
-  assign post_written   = post_valid_q & (marks_written == slots_t'(mark_count));
-  assign rebase_left    = rebase_valid & ~rebase_written;
+  assign rebase_left = rebase_valid & ~rebase_written;
 
   // A written rebase took the gap before it along, so the gap after it moves up.
   assign base_valid = rebase_valid ? post_valid_q & ~post_written : pre_valid_q & ~pre_written;
@@ -342,6 +353,11 @@ module ctdc_stream_fifo
   `CTDC_ASSERT(OneRebasePending_A, mark_i |-> !rebase_valid_q)
   `CTDC_ASSERT(MarkRecKind_A, mark_i |-> mark_rec_i.kind == RecRebase)
   `CTDC_ASSERT(DropWholeGroup_A, drop |-> !group_fits && drop_events_o == group_size_i)
+  `CTDC_ASSERT(RebaseBehindPre_A, rebase_written && pre_valid_q |-> pre_written)
+  `CTDC_ASSERT(PostBehindRebase_A, post_written |-> rebase_written)
+  `CTDC_ASSERT(PostNeverAlone_A,
+               post_valid_q && rebase_written && !keep |-> free_q <= count_t'(NumCh + 1))
+  `CTDC_ASSERT(KeepTakesMarkers_A, keep |-> marks_written == slots_t'(mark_count))
   `CTDC_ASSERT_KNOWN(TvalidKnown_A, tvalid_q)
   `CTDC_ASSERT_KNOWN(DropKnown_A, drop_events_o)
 
@@ -371,13 +387,47 @@ module ctdc_stream_fifo
     end
   end
 
+  // Walk the records written in stream order, carrying the last kind over from the cycle before.
+  logic gap_last_q;
+  logic gap_last;
+  logic gap_pair;  // two gap markers with nothing between them
+
+  always_comb begin
+    gap_last = gap_last_q;
+    gap_pair = 1'b0;
+    for (int unsigned j = 0; j < NumBanks; j++) begin
+      if (slots_t'(j) < num_written) begin
+        gap_pair |= gap_last & (list[j][StreamW-1-:2] == RecGap);
+        gap_last = list[j][StreamW-1-:2] == RecGap;
+      end
+    end
+  end
+
+  logic prev_gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_last_q <= 1'b0;
+      prev_gap_q <= 1'b0;
+    end else begin
+      gap_last_q <= gap_last;
+      if (tvalid_q && axis_tready_i) begin
+        prev_gap_q <= beat_kind == RecGap;
+      end
+    end
+  end
+
+  `CTDC_ASSERT(GapPerRun_A, !gap_pair)
+  `CTDC_ASSERT(GapBeatsApart_A, tvalid_q && prev_gap_q |-> beat_kind != RecGap)
   `CTDC_ASSERT(StreamOrdered_A, tvalid_q && prev_valid_q && beat_kind != RecRebase |-> in_order(
                                 prev_ts_q, beat_ts))
   `CTDC_ASSERT(StreamKind_A, tvalid_q |-> beat_kind != rec_kind_e'(2'd3))
 `endif
 
   `CTDC_COVER(DropIntoGap_C, drop && gap_valid)
-  `CTDC_COVER(GapWritten_C, pre_written)
+  `CTDC_COVER(GapWithGroup_C, pre_written && keep)
+  `CTDC_COVER(GapAlone_C, pre_written && !keep)
+  `CTDC_COVER(GapHeldWithRoom_C, pre_valid_q && !pre_written && free_q != '0)
   `CTDC_COVER(RebaseWhileFull_C, mark_i && free_q == '0)
   `CTDC_COVER(RebaseBehindGap_C, rebase_written && pre_written)
   `CTDC_COVER(GapAfterRebase_C, rebase_left && drop)
