@@ -10,14 +10,14 @@ SMALL      := -GNumCh=2 -GNumEng=1
 VLT_WAIVE  := rtl/lint/ctdc.vlt
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test test-long mutants mutants-draw synth pnr clean
+.PHONY: all ci lint elab test test-long formal mutants mutants-draw synth pnr clean
 
 all: lint elab test
 
 # Units whose own tests pass take part in the mutant run.
 MUTANT_UNITS ?= ingress,lut,drift,merge,hist,cdf,seq
 
-ci: lint elab test mutants
+ci: lint elab test formal mutants
 
 # LINT
 lint:
@@ -36,6 +36,10 @@ test:
 
 test-long:
 	bash scripts/regress.sh $(BUILD)/sim dv/tests/regress_long.list
+
+# FORMAL
+formal:
+	bash scripts/formal.sh $(BUILD)/formal
 
 # MUTANTS
 mutants:

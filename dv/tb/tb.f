@@ -7,3 +7,4 @@ dv/tb/ctdc_apb_bfm.sv
 dv/tb/ctdc_axis_sink.sv
 dv/tb/ctdc_scoreboard.sv
 dv/tb/tb_ctdc.sv
+formal/ctdc_checks.sv

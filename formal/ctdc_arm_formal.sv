@@ -1,0 +1,147 @@
+// Arming rules of one channel, checked against counters kept from the arm outputs alone.
+module ctdc_arm_formal
+  import ctdc_pkg::*;
+(
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                init_done_i,
+    input logic                trig_en_i,
+    input logic [HoldoffW-1:0] holdoff_i,
+    input logic                trig_seen_i,
+    input logic [    AgeW-1:0] trig_age_i,
+    input logic                collect_i
+);
+  localparam int unsigned GapW = $clog2(ArmGap + 1);
+
+  logic trig_arm;
+  logic cal_arm;
+  logic cal_quiet;
+
+  ctdc_arm u_dut (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_i(init_done_i),
+      .trig_en_i  (trig_en_i),
+      .holdoff_i  (holdoff_i),
+      .trig_seen_i(trig_seen_i),
+      .trig_age_i (trig_age_i),
+      .collect_i  (collect_i),
+      .trig_arm_o (trig_arm),
+      .cal_arm_o  (cal_arm),
+      .cal_quiet_o(cal_quiet)
+  );
+
+  // RESET
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_ni == started_q);
+  end
+
+  // HOLDOFF FLOOR
+  always_comb begin
+    assume (holdoff_i >= HoldoffW'(HoldoffMin));
+  end
+
+  // OBSERVED HISTORY
+  logic [GapW-1:0]     trig_low_q;  // cycles trig_arm has been low, saturating at the gap
+  logic [GapW-1:0]     cal_low_q;
+  logic                trig_arm_q;
+  logic                cal_arm_q;
+  logic                result_fall_q;  // last fall of trig_arm came with a trigger result
+  logic                init_q;
+  logic                collect_q;
+  logic                trig_en_q;
+  logic [1:0]          seen_q;
+  logic [HoldoffW-1:0] holdoff_left_q;  // cycles until the latest S + HOLDOFF
+  logic [HoldoffW-1:0] holdoff_left_d;
+  logic [HoldoffW-1:0] result_left;
+  logic                age_in_range;
+
+  assign age_in_range = trig_age_i >= AgeW'(1) && trig_age_i <= AgeW'(MaxAge);
+  // A result reaches the arm a cycle after the macro presents it, in A + 1, so S + HOLDOFF
+  // lies holdoff - age - 1 cycles ahead and is counted from the next cycle.
+  assign result_left  = holdoff_i - HoldoffW'(age_in_range ? trig_age_i : '0) - HoldoffW'(2);
+
+  always_comb begin
+    holdoff_left_d = (holdoff_left_q != '0) ? holdoff_left_q - HoldoffW'(1) : '0;
+    if (trig_seen_i && result_left > holdoff_left_d) begin
+      holdoff_left_d = result_left;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trig_low_q     <= '0;
+      cal_low_q      <= '0;
+      trig_arm_q     <= 1'b0;
+      cal_arm_q      <= 1'b0;
+      result_fall_q  <= 1'b0;
+      init_q         <= 1'b0;
+      collect_q      <= 1'b0;
+      trig_en_q      <= 1'b0;
+      seen_q         <= '0;
+      holdoff_left_q <= '0;
+    end else begin
+      trig_low_q     <= trig_arm ? '0 : (trig_low_q == GapW'(ArmGap) ? trig_low_q : trig_low_q + 1'b1);
+      cal_low_q      <= cal_arm ? '0 : (cal_low_q == GapW'(ArmGap) ? cal_low_q : cal_low_q + 1'b1);
+      trig_arm_q     <= trig_arm;
+      cal_arm_q      <= cal_arm;
+      init_q         <= init_done_i;
+      collect_q      <= collect_i;
+      trig_en_q      <= trig_en_i;
+      seen_q         <= {seen_q[0], trig_seen_i};
+      holdoff_left_q <= holdoff_left_d;
+      if (trig_arm) begin
+        result_fall_q <= trig_seen_i;
+      end
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (rst_ni) begin
+      arms_exclusive: assert (!(trig_arm && cal_arm));
+      low_before_init: assert (init_q || (!trig_arm && !cal_arm));
+      result_lowers: assert (!(trig_arm && seen_q != '0));
+      holdoff_kept: assert (!trig_arm || holdoff_left_q == '0);
+      trig_after_cal_gap: assert (!trig_arm || trig_arm_q || cal_low_q == GapW'(ArmGap));
+      forced_fall_gap: assert (!trig_arm || trig_arm_q || result_fall_q
+                                 || trig_low_q == GapW'(ArmGap));
+      cal_after_trig_gap: assert (!cal_arm || cal_arm_q || result_fall_q
+                                    || trig_low_q == GapW'(ArmGap));
+      cal_only_collecting: assert (!cal_arm || collect_q);
+      cal_margin: assert (!cal_arm || !trig_en_q || holdoff_left_q > HoldoffW'(CalMargin));
+    end
+  end
+
+  // INDUCTION SUPPORT
+  always_comb begin
+    if (rst_ni) begin
+      // The unit counts the current cycle as well, but not the first cycle out of reset.
+      if (trig_arm) begin
+        assert (u_dut.trig_low_q == '0);
+      end else begin
+        assert (u_dut.trig_low_q >= trig_low_q);
+        assert (u_dut.trig_low_q <= trig_low_q + 1'b1 && u_dut.trig_low_q <= GapW'(ArmGap));
+      end
+      if (cal_arm) begin
+        assert (u_dut.cal_low_q == '0);
+      end else begin
+        assert (u_dut.cal_low_q >= cal_low_q);
+        assert (u_dut.cal_low_q <= cal_low_q + 1'b1 && u_dut.cal_low_q <= GapW'(ArmGap));
+      end
+      assert (trig_arm || result_fall_q == u_dut.result_fall_q);
+      if (u_dut.load_q && u_dut.load_value_q + HoldoffW'(1) > u_dut.remain_q) begin
+        assert (holdoff_left_q == u_dut.load_value_q + HoldoffW'(1));
+      end else begin
+        assert (holdoff_left_q == u_dut.remain_q);
+      end
+    end
+  end
+
+endmodule

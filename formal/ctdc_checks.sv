@@ -1,0 +1,297 @@
+// Simulation counterparts of the formal properties that the units do not carry themselves.
+
+// ARMING
+module ctdc_arm_checks
+  import ctdc_pkg::*;
+(
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic [HoldoffW-1:0] holdoff_i,
+    input logic                trig_seen_i,
+    input logic [    AgeW-1:0] trig_age_i,
+    input logic                trig_arm_o,
+    input logic                cal_arm_o
+);
+  `include "ctdc_assert.svh"
+
+  localparam int unsigned GapW = $clog2(ArmGap + 1);
+
+  logic [GapW-1:0]     trig_low_q;
+  logic                trig_arm_q;
+  logic                cal_arm_q;
+  logic                result_fall_q;
+  logic [HoldoffW-1:0] holdoff_left_q;
+  logic [HoldoffW-1:0] holdoff_left_d;
+  logic [HoldoffW-1:0] result_left;
+  logic                age_in_range;
+
+  // A result reaches the arm in A + 1, so S + HOLDOFF lies holdoff - age - 1 cycles ahead.
+  assign age_in_range = trig_age_i >= AgeW'(1) && trig_age_i <= AgeW'(MaxAge);
+  assign result_left  = holdoff_i - HoldoffW'(age_in_range ? trig_age_i : '0) - HoldoffW'(2);
+
+  always_comb begin
+    holdoff_left_d = (holdoff_left_q != '0) ? holdoff_left_q - HoldoffW'(1) : '0;
+    if (trig_seen_i && result_left > holdoff_left_d) begin
+      holdoff_left_d = result_left;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trig_low_q     <= '0;
+      trig_arm_q     <= 1'b0;
+      cal_arm_q      <= 1'b0;
+      result_fall_q  <= 1'b0;
+      holdoff_left_q <= '0;
+    end else begin
+      trig_low_q     <= trig_arm_o ? '0 : (trig_low_q == GapW'(ArmGap) ? trig_low_q : trig_low_q + 1'b1);
+      trig_arm_q     <= trig_arm_o;
+      cal_arm_q      <= cal_arm_o;
+      holdoff_left_q <= holdoff_left_d;
+      if (trig_arm_o) begin
+        result_fall_q <= trig_seen_i;
+      end
+    end
+  end
+
+  `CTDC_ASSERT(HoldoffFromStop_A, trig_arm_o |-> holdoff_left_q == '0)
+  `CTDC_ASSERT(CalRiseGap_A, cal_arm_o && !cal_arm_q |-> result_fall_q || trig_low_q == GapW'(ArmGap))
+  `CTDC_ASSERT(TrigRiseGap_A,
+               trig_arm_o && !trig_arm_q |-> result_fall_q || trig_low_q == GapW'(ArmGap))
+endmodule
+
+// TRIGGER RELEASE
+module ctdc_ingress_checks
+  import ctdc_pkg::*;
+#(
+    parameter int unsigned NumCh = 8
+) (
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        init_done_i,
+    input macro_res_t  [NumCh-1:0]     macro_res_i,
+    input tag_t                        tag_o,
+    input lookup_req_t [NumCh-1:0]     lookup_o,
+    input logic        [NumCh-1:0]     err_pend_o
+);
+  `include "ctdc_assert.svh"
+
+  tag_t shown_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_tag_q <= '0;
+    end else begin
+      shown_tag_q <= tag_o;
+    end
+  end
+
+  for (genvar c = 0; c < NumCh; c++) begin : gen_ch
+    macro_res_t          res_q;
+    logic [MaxAge-1:0]   due_q;  // bit i: release due i cycles from now
+    logic                ovf_q;
+    code_t               code_q;
+    tag_t                age;
+    tag_t                wait_cycles;
+    logic                age_ok;
+    logic                pend_busy;
+    logic                accept;
+    logic                bypass;
+
+    assign age         = shown_tag_q - res_q.tag;
+    assign wait_cycles = tag_t'(MaxAge) - age;
+    assign age_ok      = age >= tag_t'(1) && age <= tag_t'(MaxAge);
+    assign pend_busy   = (age == tag_t'(MaxAge)) ? (due_q != '0) : (due_q[MaxAge-1:1] != '0);
+    assign accept      = res_q.valid && !res_q.cal && age_ok && !pend_busy;
+    assign bypass      = accept && wait_cycles == '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        res_q  <= '0;
+        due_q  <= '0;
+        ovf_q  <= 1'b0;
+        code_q <= '0;
+      end else begin
+        res_q       <= macro_res_i[c];
+        res_q.valid <= macro_res_i[c].valid && init_done_i;
+        due_q       <= due_q >> 1;
+        if (accept && !bypass) begin
+          due_q[wait_cycles-1'b1] <= 1'b1;
+        end
+        if (accept) begin
+          ovf_q  <= res_q.ovf;
+          code_q <= res_q.code;
+        end
+      end
+    end
+
+    `CTDC_ASSERT(ReleaseOnce_A, lookup_o[c].valid == (due_q[0] || bypass))
+    `CTDC_ASSERT(ReleaseData_A,
+                 due_q[0] |-> lookup_o[c].ovf == ovf_q && lookup_o[c].code == code_q)
+    `CTDC_ASSERT(PendRefused_A,
+                 err_pend_o[c] == (res_q.valid && !res_q.cal && age_ok && pend_busy))
+  end
+endmodule
+
+// SORT
+module ctdc_sort_checks
+  import ctdc_pkg::*;
+#(
+    parameter int unsigned NumLanes = 8
+) (
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input frac_lane_t [NumLanes-1:0] lane_i,
+    input frac_lane_t [NumLanes-1:0] lane_o
+);
+  `include "ctdc_assert.svh"
+
+  localparam int unsigned Levels = sort_stages(NumLanes);
+
+  function automatic int unsigned count_matches(frac_lane_t [NumLanes-1:0] lanes, frac_lane_t lane);
+    int unsigned count;
+    count = 0;
+    for (int unsigned x = 0; x < NumLanes; x++) begin
+      count += int'(lanes[x].valid && lanes[x].ovf == lane.ovf && lanes[x].ch == lane.ch
+                    && lanes[x].ver == lane.ver && lanes[x].frac == lane.frac);
+    end
+    return count;
+  endfunction
+
+  frac_lane_t [NumLanes-1:0] in_q[Levels];
+  int unsigned               filled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_q <= 0;
+    end else if (filled_q < Levels) begin
+      filled_q <= filled_q + 1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_q[0] <= lane_i;
+    for (int unsigned l = 1; l < Levels; l++) begin
+      in_q[l] <= in_q[l-1];
+    end
+  end
+
+  // Every valid output lane came in Levels cycles earlier, as often as it leaves.
+  for (genvar x = 0; x < NumLanes; x++) begin : gen_lane
+    `CTDC_ASSERT(LaneKept_A, filled_q == Levels && lane_o[x].valid
+                 |-> count_matches(in_q[Levels-1], lane_o[x]) == count_matches(lane_o, lane_o[x]))
+  end
+endmodule
+
+// STREAM FIFO
+module ctdc_stream_fifo_checks
+  import ctdc_pkg::*;
+#(
+    parameter int unsigned NumCh    = 8,
+    parameter int unsigned NumBanks = NumCh + 1,
+    parameter int unsigned SlotW    = 4
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic [  SlotW-1:0] num_written,
+    input logic [StreamW-1:0] list         [NumBanks],
+    input logic               axis_tvalid_o,
+    input logic               axis_tready_i,
+    input logic [StreamW-1:0] axis_tdata_o
+);
+  `include "ctdc_assert.svh"
+
+  logic [StreamW-1:0] queue[$];
+  logic               order_ok;
+
+  // Records leave in the order they were written, each once.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue.delete();
+      order_ok <= 1'b1;
+    end else begin
+      if (axis_tvalid_o && axis_tready_i) begin
+        order_ok <= queue.size() != 0 && queue[0] == axis_tdata_o;
+        if (queue.size() != 0) begin
+          void'(queue.pop_front());
+        end
+      end else begin
+        order_ok <= 1'b1;
+      end
+      for (int unsigned j = 0; j < NumBanks; j++) begin
+        if (j < 32'(num_written)) begin
+          queue.push_back(list[j]);
+        end
+      end
+    end
+  end
+
+  `CTDC_ASSERT(RecordOrder_A, order_ok)
+endmodule
+
+// HISTOGRAM
+module ctdc_hist_checks
+  import ctdc_pkg::*;
+(
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      start_i,
+    input cal_hit_t  hit_i,
+    input logic      collect_o,
+    input hist_bin_t bin_o
+);
+  `include "ctdc_assert.svh"
+
+  logic [HitCntW-1:0] hits_q[NumBins];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned k = 0; k < NumBins; k++) begin
+        hits_q[k] <= '0;
+      end
+    end else if (start_i) begin
+      for (int unsigned k = 0; k < NumBins; k++) begin
+        hits_q[k] <= '0;
+      end
+    end else if (hit_i.valid && collect_o) begin
+      hits_q[hit_i.code] <= hits_q[hit_i.code] + 1'b1;
+    end
+  end
+
+  `CTDC_ASSERT(BinCount_A, bin_o.valid |-> HitCntW'(bin_o.count) == hits_q[bin_o.bin])
+endmodule
+
+// CUMULATIVE SCAN
+module ctdc_cdf_checks
+  import ctdc_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input lut_write_t lut_wr_o
+);
+  `include "ctdc_assert.svh"
+
+  code_t prev_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_addr_q <= '1;
+    end else if (lut_wr_o.valid) begin
+      prev_addr_q <= lut_wr_o.addr;
+    end
+  end
+
+  `CTDC_ASSERT(TableAddrOrder_A, lut_wr_o.valid && lut_wr_o.addr != '0 |-> lut_wr_o.addr == prev_addr_q + 1'b1)
+endmodule
+
+// BINDINGS
+bind ctdc_arm ctdc_arm_checks u_arm_checks (.*);
+bind ctdc_ingress ctdc_ingress_checks #(.NumCh(NumCh)) u_ingress_checks (.*);
+bind ctdc_stream_fifo ctdc_stream_fifo_checks #(
+    .NumCh   (NumCh),
+    .NumBanks(NumBanks),
+    .SlotW   (SlotW)
+) u_stream_fifo_checks (.*);
+bind ctdc_sort ctdc_sort_checks #(.NumLanes(NumLanes)) u_sort_checks (.*);
+bind ctdc_hist ctdc_hist_checks u_hist_checks (.*);
+bind ctdc_cdf ctdc_cdf_checks u_cdf_checks (.*);
