@@ -198,6 +198,11 @@ def open_all_logs(work):
 def run(args):
     from concurrent.futures import ThreadPoolExecutor
     rows = [row for row in read_table() if row["unit"] in args.units.split(",")] if args.units else read_table()
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split(",")]
+    if args.test:
+        for row in rows:
+            row["test"] = args.test
     if not rows:
         print("no mutants to run")
         return 1
@@ -231,6 +236,8 @@ def main():
     run_cmd.add_argument("--build", default="build/mutants")
     run_cmd.add_argument("--jobs", type=int, default=os.cpu_count())
     run_cmd.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
+    run_cmd.add_argument("--ids", default="", help="run only these rows, for triage")
+    run_cmd.add_argument("--test", default="", help="run the rows against this test instead, for triage")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
