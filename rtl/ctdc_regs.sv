@@ -684,6 +684,24 @@ module ctdc_regs
   end
 
 
+  // SCHEDULER HOLD
+  // The hold is decoded from the address alone and skips the access checks, because the
+  // scheduler's pick follows it in the same cycle. A refused access only delays a pick by a cycle.
+  logic hold_lut;
+  logic [NumCh-1:0] hold_load;
+
+  assign hold_lut = setup && word inside {
+      AddrLutData[ApbAddrW-1:2],
+      AddrEdgeKlo[ApbAddrW-1:2],
+      AddrEdgeKhi[ApbAddrW-1:2],
+      AddrEdgeLlo[ApbAddrW-1:2],
+      AddrEdgeLhi[ApbAddrW-1:2],
+      AddrEdgeStep[ApbAddrW-1:2],
+      AddrEdgeVref[ApbAddrW-1:2]
+  };
+  assign hold_load = (setup && pwrite_i && word == AddrShadowLoaded[ApbAddrW-1:2])
+      ? cmd[NumCh-1:0] : '0;
+
   // COMMANDS
   always_comb begin
     swap_cmd_o = '0;
@@ -703,13 +721,13 @@ module ctdc_regs
     for (int unsigned c = 0; c < NumCh; c++) begin
       if (lut_sel_ch_q == ch_t'(c)) begin
         unload_o[c] = wr_ok && is_window;
-        hold_o[c]   = setup && is_lut;
+        hold_o[c]   = hold_lut;
       end
       if (win_state_q != WinIdle && win_req_q.ch == ch_t'(c)) begin
         hold_o[c] = 1'b1;
       end
     end
-    hold_o = hold_o | load_cmd_o;
+    hold_o = hold_o | hold_load;
   end
 
   // V_REF WINDOW
@@ -937,6 +955,8 @@ module ctdc_regs
   `CTDC_ASSERT(a_access_held, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
                               ({pwrite_i, paddr_i, pwdata_i, pstrb_i}))
   `CTDC_ASSERT(a_no_setup_in_window, setup |-> win_state_q == WinIdle)
+  `CTDC_ASSERT(a_load_held, (load_cmd_o & ~hold_o) == '0)
+  `CTDC_ASSERT(a_lut_held, hold_lut == (setup && is_lut))
   `CTDC_ASSERT(a_win_held, win_req_q.valid && !win_ack_i |=> win_req_q.valid && $stable(win_req_q))
   `CTDC_ASSERT(a_win_ack_expected, win_ack_i |-> win_req_q.valid)
   `CTDC_ASSERT(a_win_write_shadow, win_req_q.valid && win_req_q.write |-> !win_bank_active)
