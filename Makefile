@@ -35,7 +35,7 @@ test:
 	bash scripts/regress.sh $(BUILD)/sim dv/tests/regress.list dv/tests/regress_b.list
 
 test-long:
-	bash scripts/regress.sh $(BUILD)/sim dv/tests/regress_long.list
+	RUN_TIMEOUT=4000 bash scripts/regress.sh $(BUILD)/sim-long dv/tests/regress_long.list
 
 # FORMAL
 formal:

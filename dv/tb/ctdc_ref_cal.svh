@@ -14,6 +14,7 @@ localparam longint unsigned CalLutMax = CalFracOne - 1;
 localparam longint unsigned CalXMax = (64'd1 << ctdc_pkg::XW) - 1;
 localparam longint unsigned CalGainOne = 64'd1 << ctdc_pkg::GainFracW;
 localparam longint unsigned DriftVMax = 64'd1 << ctdc_pkg::VrefW;
+localparam int unsigned CalStepMax = (1 << ctdc_pkg::StepW) - 1;
 
 // LUT TABLE
 // One bank of a channel: table words, edge registers, reference and check results.
@@ -83,11 +84,10 @@ class cal_table;
     return value;
   endfunction
 
-  // First difference against another table, or an empty string. Below a span of SpanFloor
-  // the step does not fit its 16-bit register, and the interface gives no value for it then.
+  // First difference against another table, or an empty string.
   function string compare(cal_table other, bit with_vref);
     bit step_differs;
-    step_differs = (step != other.step) && other.span >= ctdc_pkg::SpanFloor;
+    step_differs = (step != other.step);
     for (int k = 0; k < CalBins; k++) begin
       if (word[k] != other.word[k]) begin
         return $sformatf("word %0d is %0d, expected %0d", k, word[k], other.word[k]);
@@ -176,10 +176,12 @@ function automatic cal_table cal_build_table(const ref int unsigned hist[CalBins
     end
   end
   result.total = 32'(cum);
-  result.span = seen ? result.k_hi - result.k_lo + 1 : 0;
-  result.l_lo = result.word[result.k_lo];
-  result.l_hi = result.word[result.k_hi];
-  result.step = (result.span == 0) ? 0 : 32'(CalFracOne / result.span);
+  result.span  = seen ? result.k_hi - result.k_lo + 1 : 0;
+  result.l_lo  = result.word[result.k_lo];
+  result.l_hi  = result.word[result.k_hi];
+  // A span below SpanFloor gives a step past 16 bits, which saturates.
+  result.step  = (result.span == 0) ? 0 : 32'(CalFracOne / result.span);
+  if (result.step > CalStepMax) result.step = CalStepMax;
   result.vref = 0;
   span_low = (span_min > ctdc_pkg::SpanFloor) ? span_min : ctdc_pkg::SpanFloor;
   result.fail_sat = sat;
@@ -423,7 +425,9 @@ endfunction
 // STREAM CHECK
 // Matches the records leaving on the stream against the groups presented on tp_o and the
 // rebases applied, in order. Each group is either written whole or counted by the gap marker
-// that precedes the next record after it. Errors are counted and the first few printed.
+// that precedes the next record after it. A run of dropped groups gets exactly one marker, so two
+// gap markers in a row are an error unless a rebase marker stands between them. Errors are
+// counted and the first few printed.
 typedef struct {
   longint unsigned    cycle;
   bit                 is_rebase;
@@ -449,6 +453,7 @@ class stream_check;
   longint unsigned records;
   longint unsigned errors;
   longint unsigned drop_runs;  // runs of dropped groups between kept records
+  longint unsigned gap_repeats;  // gap markers straight after another one
   bit last_was_drop;
   logic [71:0] last_ts;
   bit have_last_ts;
@@ -476,6 +481,7 @@ class stream_check;
     records = 0;
     errors = 0;
     drop_runs = 0;
+    gap_repeats = 0;
     last_was_drop = 1'b0;
     have_last_ts = 1'b0;
   endfunction
@@ -587,7 +593,13 @@ class stream_check;
         if (sum != lost) fail($sformatf("gap marker counts %0d, whole groups give %0d", lost, sum));
         want = stream_gap_record(lost, last_lost_ts);
         if (data !== want) fail($sformatf("gap record %h, expected %h", data, want));
-        if (!last_was_drop) drop_runs++;
+        if (last_was_drop) begin
+          gap_repeats++;
+          fail($sformatf(
+               "gap marker of %0d lost in cycle %0d follows another gap marker", lost, cycle));
+        end else begin
+          drop_runs++;
+        end
         last_was_drop = 1'b1;
         events_lost += lost;
         order_check(data[71:0], "gap");

@@ -458,37 +458,55 @@ task automatic run_stats(string args);
   if (status != 0) tb_error($sformatf("%s disagrees or a target is missed (%0d)", script, status));
 endtask
 
-// CALIBRATE ONE CHANNEL PER ENGINE
-// M = 22 with the trigger disabled, automatic swap, then the gain follows the windows.
+// CALIBRATE THE ACCURACY CHANNELS
+// M = 22 with the trigger disabled, automatic swap, then the gain follows the windows. One
+// channel per engine unless +CH_MASK names the channels (hex).
 task automatic cal_engines(output logic [NumCh-1:0] mask);
-  cal_table seen;
-  longint   start_cycle;
+  cal_table           seen;
+  longint             start_cycle;
+  longint             stop;
+  logic        [31:0] mask_arg;
+  int unsigned        count;
+  int unsigned        per_engine;
+  int unsigned        busiest;
   mask = '0;
   for (int e = 0; e < NumEng; e++) mask[e] = 1'b1;
-  start_cycle = cyc;
-  cal_run(mask);
-  for (int e = 0; e < NumEng; e++) wait_collections(e, 1, cal_cycles(MMax));
-  u_apb.write(RegCalEn, 0);
-  for (int e = 0; e < NumEng; e++) wait_version(e, 1, 4 * WindowLen);
-  tb_info($sformatf("M = 22 calibration of %0d channels took %0d cycles", NumEng, cyc - start_cycle
-          ));
+  if ($value$plusargs("CH_MASK=%h", mask_arg)) mask = mask_arg[NumCh-1:0];
+  count   = 0;
+  busiest = 0;
   for (int e = 0; e < NumEng; e++) begin
-    check_bank(e, 1'b1, "M = 22", seen);
-    drift_model[e].swap(64'(seen.vref), 0);
-    span_lo[e] = seen.k_lo;
-    span_hi[e] = seen.k_hi;
-    u_macro.cal_rate[e] = 0;
+    per_engine = 0;
+    for (int c = e; c < NumCh; c += NumEng) if (mask[c]) per_engine++;
+    count += per_engine;
+    if (per_engine > busiest) busiest = per_engine;
+  end
+  start_cycle = cyc;
+  stop = cyc + longint'(busiest) * cal_cycles(MMax);
+  cal_run(mask);
+  for (int c = 0; c < NumCh; c++) if (mask[c]) wait_collections(c, 1, stop - cyc);
+  u_apb.write(RegCalEn, 0);
+  for (int c = 0; c < NumCh; c++) if (mask[c]) wait_version(c, 1, 4 * WindowLen);
+  tb_info($sformatf("M = 22 calibration of %0d channels took %0d cycles", count, cyc - start_cycle
+          ));
+  for (int c = 0; c < NumCh; c++) begin
+    if (!mask[c]) continue;
+    check_bank(c, 1'b1, "M = 22", seen);
+    drift_model[c].swap(64'(seen.vref), 0);
+    span_lo[c] = seen.k_lo;
+    span_hi[c] = seen.k_hi;
+    u_macro.cal_rate[c] = 0;
     if (cal_keep_codes) begin
-      dump_codes(e, cal_last[e]);
-      dump_lut(e, seen);
+      dump_codes(c, cal_last[c]);
+      dump_lut(c, seen);
     end
   end
 
   wait_gain_settled();
-  for (int e = 0; e < NumEng; e++) begin
-    drift_model[e].window(64'(mon_seen[e].start), 64'(mon_seen[e].stop));
-    check_gain(e, longint'(drift_model[e].gain), "after the M = 22 swap");
-    u_sb.gain_set(e, 32'(drift_model[e].gain));
+  for (int c = 0; c < NumCh; c++) begin
+    if (!mask[c]) continue;
+    drift_model[c].window(64'(mon_seen[c].start), 64'(mon_seen[c].stop));
+    check_gain(c, longint'(drift_model[c].gain), "after the M = 22 swap");
+    u_sb.gain_set(c, 32'(drift_model[c].gain));
   end
   drift_follow_en = 1'b1;
   fork
@@ -783,7 +801,9 @@ task automatic cal_swaps_manual();
   gain = window_gain(0, 64'(stored.vref));
   u_apb.write(RegSwap, 1);
   wait_cycles(4);
-  check_gain(0, gain, "restore");
+  check_gain(0, longint'(CalGainOne), "restore with DRIFT_EN clear");
+  u_apb.write(RegCtrl, 32'h1);
+  check_gain(0, gain, "restore with DRIFT_EN set");
   lut_read_bank(0, !status[StActiveBank], other);
   diff = other.compare(stored, 1'b1);
   if (diff != "") tb_error({"restored table: ", diff});
@@ -887,6 +907,18 @@ task automatic cal_stuck();
     tb_error($sformatf("stuck code: IRQ_STATUS 0x%03h", irq_status));
   end
 
+  // The count at saturation is not exact, so only the edges that do not depend on it are read.
+  lut_read_bank(0, 1'b1, seen);
+  if (seen.k_lo != 834 || seen.k_hi != 834 || seen.step != CalStepMax) begin
+    tb_error($sformatf(
+             "stuck code: k_lo %0d, k_hi %0d, step %0d, expected 834, 834, %0d",
+             seen.k_lo,
+             seen.k_hi,
+             seen.step,
+             CalStepMax
+             ));
+  end
+
   // A source locked to the clock, with the bin limit out of reach: the span fails.
   u_apb.write(reg_ch_status(0), 32'hF << StStarved);
   u_apb.write(RegIrqStatus, 32'h1FF);
@@ -935,18 +967,19 @@ task automatic drift_accuracy();
   drift_ppm[0] = 20_000;
   drift_ppm[1] = -20_000;
   foreach (drift_ppm[i]) begin
-    for (int e = 0; e < NumEng; e++) u_macro.scale_periods(e, drift_ppm[i]);
+    for (int c = 0; c < NumCh; c++) if (mask[c]) u_macro.scale_periods(c, drift_ppm[i]);
     wait_gain_settled();
     wait_gain_settled();
-    for (int e = 0; e < NumEng; e++) begin
-      check_gain(e, longint'(drift_model[e].gain), $sformatf("drift %0d ppm", drift_ppm[i]));
+    for (int c = 0; c < NumCh; c++) begin
+      if (!mask[c]) continue;
+      check_gain(c, longint'(drift_model[c].gain), $sformatf("drift %0d ppm", drift_ppm[i]));
     end
     u_sb.stats_reset();
     outside = 0;
-    for (int e = 0; e < NumEng; e++) outside -= trig_outside[e];
+    for (int c = 0; c < NumCh; c++) if (mask[c]) outside -= trig_outside[c];
     trigger_traffic(mask, 20_000, 2_000_000);
     drain(2000);
-    for (int e = 0; e < NumEng; e++) outside += trig_outside[e];
+    for (int c = 0; c < NumCh; c++) if (mask[c]) outside += trig_outside[c];
     rms  = u_sb.err_rms_fs();
     peak = u_sb.err_peak_fs;
     tb_info($sformatf(

@@ -180,13 +180,15 @@ task automatic age_storm();
 endtask
 
 task automatic regs_counters();
-  logic       [31:0] data;
-  logic       [31:0] irq_status;
-  longint            written;
-  macro_res_t        res;
-  longint            setup;
-  logic       [31:0] stray;
-  logic       [31:0] excess;
+  logic        [31:0] data;
+  logic        [31:0] irq_status;
+  longint             written;
+  macro_res_t         res;
+  longint             setup;
+  logic        [31:0] stray;
+  logic        [31:0] excess;
+  int unsigned        want_stray;
+  int unsigned        want_excess;
 
   // A W1C meeting a hardware set leaves the bit set, and an RC write restarts the count.
   u_apb.write(RegIrqEnable, 32'h1);
@@ -243,18 +245,29 @@ task automatic regs_counters();
   u_apb.read(RegIrqStatus, irq_status);
   if (!irq_status[IrqPendErr]) tb_error("no PEND_ERR");
 
-  // Calibration results with no collection ever started belong to no engine.
+  // With no collection ever started, engine e still holds channel e. Results of those channels
+  // are excess and results of every other channel are stray.
   u_apb.write(RegCalStray, 0);
   u_apb.write(RegCalExcess, 0);
   res.cal = 1'b1;
-  for (int i = 0; i < 10; i++) u_macro.inject(1, cyc + 4 + i, res);
-  wait_cycles(30);
+  want_stray = 0;
+  want_excess = 0;
+  for (int c = 0; c < NumCh; c++) begin
+    for (int i = 0; i < 3 + c; i++) u_macro.inject(c, cyc + 4 + i, res);
+    if (c < NumEng) want_excess += 3 + c;
+    else want_stray += 3 + c;
+  end
+  wait_cycles(40);
   u_apb.read(RegCalStray, stray);
   u_apb.read(RegCalExcess, excess);
-  if (stray != 10 || excess != 0) begin
-    tb_error(
-        $sformatf(
-        "10 calibration results with no collection: CAL_STRAY %0d, CAL_EXCESS %0d", stray, excess));
+  if (stray != want_stray || excess != want_excess) begin
+    tb_error($sformatf(
+             "calibration results with no collection: CAL_STRAY %0d, CAL_EXCESS %0d, expected %0d, %0d",
+             stray,
+             excess,
+             want_stray,
+             want_excess
+             ));
   end
   u_apb.write(RegCalStray, 0);
   u_apb.write(RegCalExcess, 0);
@@ -301,6 +314,7 @@ task automatic regs_window();
   cal_table        nominal;
   cal_table        seen;
   string           diff;
+  logic     [31:0] vref;
   nominal = new();
   nominal.set_nominal();
 
@@ -361,9 +375,25 @@ task automatic regs_window();
   u_apb.write(RegSwap, 1, 4'hF, 1'b1);
   u_apb.read_check(RegLutSel, 32'h100);
 
-  // A Ready table returns to Idle when its shadow is written.
+  // A new reference in a Ready shadow keeps it valid and Ready, and only the gain waits.
   wait_cal_state(0, CalReady, 2 * cal_cycles(16));
   u_apb.write(RegCalEn, 0);
+  wait_gain_settled();
+  u_apb.read(RegEdgeVref, vref);
+  u_apb.write(RegEdgeVref, vref + vref / 100);
+  ch_status(0, status);
+  if (st_state(status) != 32'(CalReady) || !status[StShadowValid] || status[StGainReady]) begin
+    tb_error($sformatf("EDGE_VREF write to a Ready shadow left status 0x%08h", status));
+  end
+  u_apb.write(RegSwap, 1, 4'hF, 1'b1);
+  u_apb.read_check(RegEdgeVref, vref + vref / 100);
+  wait_gain_settled();
+  ch_status(0, status);
+  if (st_state(status) != 32'(CalReady) || !status[StShadowValid] || !status[StGainReady]) begin
+    tb_error($sformatf("no gain for the new shadow reference: 0x%08h", status));
+  end
+
+  // A Ready table returns to Idle when its shadow is written.
   u_apb.write(RegLutIndex, 0);
   u_apb.read_check(RegLutData, cal_last_table[0].word[0]);
   u_apb.write(RegLutIndex, 0);
