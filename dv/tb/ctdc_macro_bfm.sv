@@ -354,6 +354,7 @@ module ctdc_macro_bfm
           mon_pending[ch].stop  = mon_t'(start_count);
         end
         4: mon_pending[ch] = '0;
+        5: mon_pending[ch].stop = mon_t'(start_count);
         default: ;
       endcase
       mon_kind[ch] = 0;

@@ -1116,7 +1116,8 @@ task automatic drift_fault();
   gain = window_gain(0, 64'(loaded.vref));
   check_gain(0, gain, "first window");
 
-  for (int kind = 1; kind <= 4; kind++) begin
+  // Kinds: zero start, zero stop, swapped counts, both zero, equal counts.
+  for (int kind = 1; kind <= 5; kind++) begin
     u_macro.mon_inject(0, kind);
     wait_gain_settled();
     if (drift_v(64'(mon_seen[0].start), 64'(mon_seen[0].stop)) >= 0) begin
