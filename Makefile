@@ -10,7 +10,7 @@ SMALL      := -GNumCh=2 -GNumEng=1
 VLT_WAIVE  := rtl/lint/ctdc.vlt
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test test-long formal mutants mutants-draw synth pnr clean
+.PHONY: all ci lint elab test test-long coverage formal mutants mutants-draw synth pnr clean
 
 all: lint elab test
 
@@ -36,6 +36,10 @@ test:
 
 test-long:
 	RUN_TIMEOUT=4000 bash scripts/regress.sh $(BUILD)/sim-long dv/tests/regress_long.list
+
+# COVERAGE
+coverage:
+	bash scripts/coverage.sh $(BUILD)/coverage
 
 # FORMAL
 formal:

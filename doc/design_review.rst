@@ -129,7 +129,7 @@ Second review
      - Each bank keeps its own V_ref, readable and writable as EDGE_VREF. A
        restored table gets its gain from that reference before it can be
        swapped.
-     - ``cal_swaps``
+     - ``restore_ref``, ``cal_swaps``
    * - S3
      - A manual swap could activate a failed, half-written or uninitialized
        bank.
@@ -137,7 +137,7 @@ Second review
      - Each channel has a shadow-valid flag, cleared at reset, at the start of
        a collection and by any window write, and set by a passing calibration
        or SHADOW_LOADED. SWAP is refused with PSLVERR without it.
-     - ``cal_swaps``, ``regs``
+     - ``swap_guard``, ``regs``
    * - S4
      - A rebase applied while a group sat between the subtraction and the
        output left that group with the old offset behind the rebase marker.
