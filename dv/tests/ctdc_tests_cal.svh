@@ -1131,6 +1131,17 @@ task automatic drift_fault();
   ch_status(0, status);
   if (status[StDriftFault]) tb_error("sticky fault set again by good counts");
 
+  // Count faults hold without a reference too, and the last channel is checked while the
+  // previous one still divides.
+  u_macro.mon_inject(NumCh - 1, 5);
+  wait_gain_settled();
+  ch_status(NumCh - 1, status);
+  if (!status[StDriftFault] || !status[StNoRef]) begin
+    tb_error($sformatf("equal counts on channel %0d: status 0x%08h", NumCh - 1, status));
+  end
+  u_apb.write(reg_ch_status(NumCh - 1), 32'h1 << StDriftFault);
+  u_apb.write(RegIrqStatus, 32'h1 << IrqDrift);
+
   // A reference of a third of V gives a gain near 3. A larger ring difference then takes it
   // past 4, and a larger one still takes V past 2^24.
   loaded.vref = 32'(v / 3);
