@@ -744,7 +744,10 @@ module tb_ctdc_hist;
     cycles(1500);
     #3 rst_n = 1'b0;
     cycles(3);
-    if (clear_done || idle || collect) $fatal(1, "outputs not low in reset");
+    if (clear_done || idle || collect || hit_counted || done || sat || abort || excess
+        || hist_bin.valid) begin
+      $fatal(1, "outputs not low in reset");
+    end
     #4 rst_n = 1'b1;
     disable fork;
     recording  = 1'b0;
