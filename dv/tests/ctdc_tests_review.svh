@@ -407,12 +407,63 @@ task automatic swap_guard();
 endtask
 
 // DISPATCH
+// SWAP DURING A DIVISION
+// Swaps channel 0 at a sweep of delays after the monitor counts arrive, so that some swaps land
+// while that channel's gain is being divided. The references alternate between V/2 and V/3, so a
+// gain computed against the table that was active before the swap is far from either value the
+// swap may load (the pending gain of the previous or of the current window).
+task automatic drift_swap_div();
+  cal_table        loaded;
+  logic     [31:0] status;
+  logic     [31:0] data;
+  longint          v;
+  longint          seen;
+  mon_count_t      counts_prev;
+  longint          gain_before;
+  longint          gain_now;
+  tb_start('0);
+  watch_reset();
+  u_apb.write(RegCtrl, 32'h1);
+  wait_gain_settled();
+  v = drift_v(64'(mon_seen[0].start), 64'(mon_seen[0].stop));
+  loaded = new();
+  loaded.set_nominal();
+  for (int round = 0; round < 16; round++) begin
+    loaded.vref = 32'((round % 2 == 0) ? v / 2 : v / 3);
+    ch_status(0, status);
+    lut_write_bank(0, !status[StActiveBank], loaded);
+    sb_load(0, round + 1, loaded);
+    u_apb.write(RegShadowLoaded, 1);
+    wait_gain_settled();
+    wait_gain_settled();
+    ch_status(0, status);
+    if (!status[StGainReady]) tb_error($sformatf("round %0d: table not ready: 0x%08h", round, status));
+
+    counts_prev = mon_seen[0];
+    seen = mon_seen_cycle;
+    while (mon_seen_cycle == seen) @(posedge clk);
+    wait_cycles(round * 25);
+    gain_before = drift_gain(drift_v(64'(counts_prev.start), 64'(counts_prev.stop)), 64'(loaded.vref));
+    gain_now = window_gain(0, 64'(loaded.vref));
+    u_apb.write(RegSwap, 1);
+    for (int check = 0; check < 2; check++) begin
+      wait_cycles(check == 0 ? 4 : GainSettle);
+      u_apb.read(reg_ch_gain(0), data);
+      if (longint'(data) != gain_before && longint'(data) != gain_now) begin
+        tb_error($sformatf("round %0d, swap %0d cycles after the counts: CH_GAIN 0x%06h, expected 0x%06h or 0x%06h",
+                           round, round * 25, data, gain_before, gain_now));
+      end
+    end
+  end
+endtask
+
 task automatic run_review_test(input string name, inout bit found);
   case (name)
     "drift_ramp": drift_ramp();
     "cal_holdoff": cal_holdoff();
     "restore_ref": restore_ref();
     "swap_guard": swap_guard();
+    "drift_swap_div": drift_swap_div();
     default: return;
   endcase
   found = 1'b1;
