@@ -159,7 +159,7 @@ def run_row(row, build, jobs):
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for item in ("rtl", "dv", "scripts"):
+    for item in ("rtl", "dv", "scripts", "formal"):
         shutil.copytree(item, os.path.join(work, item))
     path = os.path.join(work, row["file"])
     with open(path) as handle:
@@ -170,9 +170,8 @@ def run_row(row, build, jobs):
     lines[number] = lines[number].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.writelines(lines)
-    test, size, seed = (row["test"].split() + ["large", "1"])[:3]
     with open(os.path.join(work, "run.list"), "w") as handle:
-        handle.write(f"{test} {size} {seed}\n")
+        handle.write(row["test"] + "\n")
     env = dict(os.environ, JOBS=str(jobs), RUN_TIMEOUT="900")
     result = subprocess.run(["bash", "scripts/regress.sh", "sim", "run.list"], cwd=work, env=env,
                             capture_output=True, text=True)
