@@ -95,10 +95,10 @@ the fixed seeds of the run lists.
 | Latency | exactly 72 cycles on every event | 72 on every checked event of every run | `make test` |
 | Swaps under traffic | 1,000, nothing lost, duplicated or half-written | 1,000 calibrated swaps, 155,039 events checked against the table of their version, small build, 78 M cycles | the `cal_swaps small 40` line of `make test-long` |
 | Histogram rate | one hit per cycle | 2^22 hits collected in 4,200,826 cycles including the drain and scan | `make test` (`cal_accuracy`, `unit_hist`) |
-| Clock | 450 MHz at the slow ASAP7 corner | worst setup slack +8.8 ps after synthesis (register to register +477 ps), before placement | `make synth` |
+| Clock | 450 MHz at the slow ASAP7 corner | worst setup slack +8.8 ps after synthesis (register to register +477 ps), before placement, measured before the last stream FIFO change | `make synth` |
 | Size, large build | | 187,886 cells, 91,844 um2, 20 RAM macros | `make synth` |
 | Formal proofs | | 7 of 7 proved by k-induction | `make formal` |
-| Line and branch coverage | 90% | 99.9% of lines, 99.2% of branches, 38 of 45 cover points | `make coverage` |
+| Line and branch coverage | 90% | 99.9% of lines, 99.2% of branches, 38 of 45 cover points, measured before the last register-block timing change | `make coverage` |
 | Mutants | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 
 The full eight-channel accuracy and drift runs of `make test-long` have been
