@@ -25,8 +25,8 @@ small       2            1
 =========== ============ ============ ==========================================
 
 Channel ``c`` belongs to calibration engine ``c mod NumEng``. The stream FIFO
-holds 72 records in the large build and 66 in the small one (``FIFO_DEPTH``
-in CONFIG).
+holds 576 records in the large build and 192 in the small one (NumCh + 1 banks
+of 64 records). CONFIG reports the depth in units of 8 records.
 
 Clock, reset and cycle numbering
 --------------------------------
@@ -352,6 +352,30 @@ loaded through the LUT window becomes valid only by a SHADOW_LOADED command and
 is then swapped only by the SWAP register, whatever AUTO_SWAP says. The swap
 interrupt is raised on every swap.
 
+Check of a loaded table
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A SHADOW_LOADED command does not make the table valid at once. The block first
+checks the shadow bank and its edge registers, while lookups go on using the
+active bank. The check reads the words L[k_lo] to L[k_hi] one per cycle and
+passes when all of these hold:
+
+* k_lo <= k_hi
+* L[k - 1] <= L[k] for every k_lo < k <= k_hi
+* L_lo <= L[k_lo] + w, so the extension below the span joins the table
+  without a step down
+* L[k_hi] <= L_hi + w, so the extension above the span does the same
+
+The sums are taken without wrap. A command accepted in cycle T sets
+``CH_STATUS.CHECK_BUSY`` from cycle T + 1, and the check ends no later than
+cycle T + 2,060. A table that passes sets ``SHADOW_VALID`` when the check ends.
+A table that fails leaves ``SHADOW_VALID`` clear, sets the sticky
+``CH_STATUS.LOAD_FAIL`` and raises the LOAD_FAIL interrupt, and a SWAP of the
+channel is then refused as for any invalid shadow. While its check runs a
+channel is not selected for calibration, and LUT_DATA or EDGE accesses to its
+shadow bank and a further SHADOW_LOADED command for it are refused. Its active
+bank stays readable through the window. A reset discards a check in progress.
+
 Drift tracking
 --------------
 
@@ -521,7 +545,7 @@ Widths of per-channel fields are NumCh bits, bit c for channel c.
      - CONFIG
      - RO
      - build
-     - [7:0] NumCh, [15:8] NumEng, [23:16] latency 72, [31:24] FIFO depth
+     - [7:0] NumCh, [15:8] NumEng, [23:16] latency 72, [31:24] FIFO depth / 8
    * - 0x008
      - CTRL
      - RW
@@ -576,12 +600,12 @@ Widths of per-channel fields are NumCh bits, bit c for channel c.
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] AGE_ERR, [1] PEND_ERR, [2] CAL_PASS, [3] CAL_FAIL, [4] STARVED, [5] DRIFT, [6] DROP, [7] SWAP, [8] REBASE
+     - [0] AGE_ERR, [1] PEND_ERR, [2] CAL_PASS, [3] CAL_FAIL, [4] STARVED, [5] DRIFT, [6] DROP, [7] SWAP, [8] REBASE, [9] LOAD_FAIL
    * - 0x034
      - IRQ_ENABLE
      - RW
      - 0
-     - [8:0] as IRQ_STATUS
+     - [9:0] as IRQ_STATUS
    * - 0x038
      - ERR_AGE
      - RC
@@ -721,7 +745,7 @@ Widths of per-channel fields are NumCh bits, bit c for channel c.
      - CH_STATUS
      - RO, W1C
      - 0
-     - [7:0] VERSION, [8] ACTIVE_BANK, [11:9] CAL_STATE, [12] SHADOW_VALID, [13] GAIN_READY, [14] NO_REF, [15] STARVED (W1C), [16] FAIL_SAT (W1C), [17] FAIL_SPAN (W1C), [18] FAIL_TOTAL (W1C), [19] DRIFT_FAULT (W1C)
+     - [7:0] VERSION, [8] ACTIVE_BANK, [11:9] CAL_STATE, [12] SHADOW_VALID, [13] GAIN_READY, [14] NO_REF, [15] STARVED (W1C), [16] FAIL_SAT (W1C), [17] FAIL_SPAN (W1C), [18] FAIL_TOTAL (W1C), [19] DRIFT_FAULT (W1C), [20] CHECK_BUSY, [21] LOAD_FAIL (W1C)
    * - 0x104 + 0x10 c
      - CH_GAIN
      - RO
@@ -743,6 +767,9 @@ These accesses end with PSLVERR and have no effect:
 * a LUT_DATA or EDGE access to the shadow bank while the channel is in Drain,
   Collect, Scan or Settle
 * a SHADOW_LOADED command for a channel in Drain, Collect, Scan or Settle
+* a LUT_DATA or EDGE access to the shadow bank of a channel whose loaded-table
+  check runs, and a SHADOW_LOADED command naming such a channel (then no
+  channel is marked)
 * a SWAP command naming a channel without both SHADOW_VALID and GAIN_READY
   (then no channel swaps)
 * a REBASE write while STATUS.REBASE_BUSY is set
@@ -778,6 +805,10 @@ Where requests meet
      - the lookup goes first; the read waits for a cycle with no lookup on that channel
    * - LUT window and calibration of the channel
      - refused as listed above
+   * - loaded-table check and a LUT window access, SHADOW_LOADED or SWAP of the channel
+     - shadow accesses and SHADOW_LOADED are refused, the SWAP is refused because ``SHADOW_VALID`` is clear, active-bank reads proceed
+   * - loaded-table check and the calibration scheduler
+     - the channel is skipped until the check ends
    * - SWAP command and an automatic swap of the same channel
      - at most one swap happens; if the automatic one came first, the command is refused
    * - rebase and events in flight
@@ -802,6 +833,7 @@ bin at its limit, span out of limits, total    table fails, no swap, CAL_FAIL in
 no hit for CAL_TIMEOUT windows                 collection aborted, STARVED, interrupt, next channel
 drift fault                                    previous gain kept, DRIFT_FAULT, DRIFT interrupt
 stream FIFO full                               group dropped, DROP_EVENTS, gap marker, DROP interrupt
+loaded table not monotone or not joined        stays invalid, LOAD_FAIL, LOAD_FAIL interrupt
 ============================================== ===================================================
 
 The age of a result presented in cycle A with tag t is (A - t) mod 128, so a

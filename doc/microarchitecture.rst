@@ -121,6 +121,14 @@ LUT
   ``swap_o[c]`` pulses in cycle T. Lookups from T + 1 use the new bank.
 * The window request is held until ``win_ack_o``, with read data in the ack
   cycle. A window write to the shadow bank clears its validity.
+* ``shadow_loaded_i[c]`` in cycle T starts the check of the shadow bank of
+  channel c. ``check_busy_o[c]`` is high from T + 1 until the check ends. At
+  the end ``shadow_valid_o[c]`` rises on a pass, or ``check_fail_o[c]`` pulses
+  on a failure. The check reads the shadow RAM one word a cycle from k_lo to
+  k_hi and compares each word with the one before it, so it needs the shadow
+  port to itself. The sequencer guarantees that by refusing window accesses
+  to that bank and by not selecting the channel for calibration while
+  ``check_busy_o[c]`` is high.
 
 Drift
 ~~~~~
@@ -138,6 +146,25 @@ Merge
   loaded. ``rebase_busy_o`` is high from then until the marker is written.
 * ``drop_events_o`` gives the number of events dropped in the cycle.
 
+Stream FIFO
+~~~~~~~~~~~
+
+The FIFO has NumCh + 1 banks of 64 records. Each bank is a 64 x 128 register
+file behind ``ctdc_ram_2p``, with one write port and one read port whose data
+is registered. On ASAP7 the wrapper places two ``fakeregfile_64x64`` macros
+side by side. The records of one cycle (pending markers first, then the group)
+go to consecutive banks from the write bank pointer, so no bank takes two
+writes in a cycle. Records are read back in the same rotating order, one a
+cycle.
+
+Because the read is registered, the read side issues its address one cycle
+ahead of the data and keeps a small output buffer ahead of the AXI4-Stream
+output register. A read is issued only when the buffer will have room for its
+data, so with ``axis_tready_i`` high one record leaves every cycle. The room
+check counts only the entries in the banks. A record written in cycle n can
+be read from cycle n + 1, and a read and a write of the same entry in one cycle
+never happen, which is asserted.
+
 RAMs
 ----
 
@@ -146,8 +173,10 @@ RAM            Words x bits Large build  Small build
 ============== ============ ============ ============
 LUT bank       2,048 x 24   16           4
 histogram bank 2,048 x 23   4            2
+stream bank    64 x 128     9            3
 ============== ============ ============ ============
 
-Every RAM maps to ``fakeram7_2048x39`` on ASAP7 through ``ctdc_ram_sp``. The
-RAMs are not reset, so the histogram runs a clear pass and the LUT fills bank
-0 after reset. The stream FIFO and all other tables are flops.
+The LUT and histogram RAMs map to ``fakeram7_2048x39`` on ASAP7 through
+``ctdc_ram_sp``, and each stream bank to two ``fakeregfile_64x64`` through
+``ctdc_ram_2p``. The RAMs are not reset, so the histogram runs a clear pass and
+the LUT fills bank 0 after reset. All other tables are flops.
