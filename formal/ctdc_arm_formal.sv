@@ -57,22 +57,16 @@ module ctdc_arm_formal
   logic                collect_q;
   logic                trig_en_q;
   logic [1:0]          seen_q;
-  logic [HoldoffW-1:0] holdoff_left_q;  // cycles until the latest S + HOLDOFF
-  logic [HoldoffW-1:0] holdoff_left_d;
-  logic [HoldoffW-1:0] result_left;
-  logic                age_in_range;
+  logic [HoldoffW-1:0] holdoff_left;  // cycles until the latest S + HOLDOFF
 
-  assign age_in_range = trig_age_i >= AgeW'(1) && trig_age_i <= AgeW'(MaxAge);
-  // A result reaches the arm a cycle after the macro presents it, in A + 1, so S + HOLDOFF
-  // lies holdoff - age - 1 cycles ahead and is counted from the next cycle.
-  assign result_left  = holdoff_i - HoldoffW'(age_in_range ? trig_age_i : '0) - HoldoffW'(2);
-
-  always_comb begin
-    holdoff_left_d = (holdoff_left_q != '0) ? holdoff_left_q - HoldoffW'(1) : '0;
-    if (trig_seen_i && result_left > holdoff_left_d) begin
-      holdoff_left_d = result_left;
-    end
-  end
+  ctdc_holdoff_model u_holdoff (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .holdoff_i     (holdoff_i),
+      .trig_seen_i   (trig_seen_i),
+      .trig_age_i    (trig_age_i),
+      .holdoff_left_o(holdoff_left)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -85,7 +79,6 @@ module ctdc_arm_formal
       collect_q      <= 1'b0;
       trig_en_q      <= 1'b0;
       seen_q         <= '0;
-      holdoff_left_q <= '0;
     end else begin
       trig_low_q     <= trig_arm ? '0 : (trig_low_q == GapW'(ArmGap) ? trig_low_q : trig_low_q + 1'b1);
       cal_low_q      <= cal_arm ? '0 : (cal_low_q == GapW'(ArmGap) ? cal_low_q : cal_low_q + 1'b1);
@@ -95,7 +88,6 @@ module ctdc_arm_formal
       collect_q      <= collect_i;
       trig_en_q      <= trig_en_i;
       seen_q         <= {seen_q[0], trig_seen_i};
-      holdoff_left_q <= holdoff_left_d;
       if (trig_arm) begin
         result_fall_q <= trig_seen_i;
       end
@@ -108,14 +100,14 @@ module ctdc_arm_formal
       arms_exclusive: assert (!(trig_arm && cal_arm));
       low_before_init: assert (init_q || (!trig_arm && !cal_arm));
       result_lowers: assert (!(trig_arm && seen_q != '0));
-      holdoff_kept: assert (!trig_arm || holdoff_left_q == '0);
+      holdoff_kept: assert (!trig_arm || holdoff_left == '0);
       trig_after_cal_gap: assert (!trig_arm || trig_arm_q || cal_low_q == GapW'(ArmGap));
       forced_fall_gap: assert (!trig_arm || trig_arm_q || result_fall_q
                                  || trig_low_q == GapW'(ArmGap));
       cal_after_trig_gap: assert (!cal_arm || cal_arm_q || result_fall_q
                                     || trig_low_q == GapW'(ArmGap));
       cal_only_collecting: assert (!cal_arm || collect_q);
-      cal_margin: assert (!cal_arm || !trig_en_q || holdoff_left_q > HoldoffW'(CalMargin));
+      cal_margin: assert (!cal_arm || !trig_en_q || holdoff_left > HoldoffW'(CalMargin));
     end
   end
 
@@ -137,9 +129,9 @@ module ctdc_arm_formal
       end
       assert (trig_arm || result_fall_q == u_dut.result_fall_q);
       if (u_dut.load_q && u_dut.load_value_q + HoldoffW'(1) > u_dut.remain_q) begin
-        assert (holdoff_left_q == u_dut.load_value_q + HoldoffW'(1));
+        assert (holdoff_left == u_dut.load_value_q + HoldoffW'(1));
       end else begin
-        assert (holdoff_left_q == u_dut.remain_q);
+        assert (holdoff_left == u_dut.remain_q);
       end
     end
   end

@@ -1,5 +1,45 @@
 // Simulation counterparts of the formal properties that the units do not carry themselves.
 
+// HOLDOFF REFERENCE
+// Cycles left until the latest S + HOLDOFF, from the trigger results seen by one arm.
+module ctdc_holdoff_model
+  import ctdc_pkg::*;
+(
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic [HoldoffW-1:0] holdoff_i,
+    input  logic                trig_seen_i,
+    input  logic [    AgeW-1:0] trig_age_i,
+    output logic [HoldoffW-1:0] holdoff_left_o
+);
+  logic [HoldoffW-1:0] holdoff_left_q;
+  logic [HoldoffW-1:0] holdoff_left_d;
+  logic [HoldoffW-1:0] result_left;
+  logic                age_in_range;
+
+  // A result reaches the arm a cycle after the macro presents it, in A + 1, so S + HOLDOFF
+  // lies holdoff - age - 1 cycles ahead and is counted from the next cycle.
+  assign age_in_range = trig_age_i >= AgeW'(1) && trig_age_i <= AgeW'(MaxAge);
+  assign result_left  = holdoff_i - HoldoffW'(age_in_range ? trig_age_i : '0) - HoldoffW'(2);
+
+  always_comb begin
+    holdoff_left_d = (holdoff_left_q != '0) ? holdoff_left_q - HoldoffW'(1) : '0;
+    if (trig_seen_i && result_left > holdoff_left_d) begin
+      holdoff_left_d = result_left;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holdoff_left_q <= '0;
+    end else begin
+      holdoff_left_q <= holdoff_left_d;
+    end
+  end
+
+  assign holdoff_left_o = holdoff_left_q;
+endmodule
+
 // ARMING
 module ctdc_arm_checks
   import ctdc_pkg::*;
@@ -20,41 +60,34 @@ module ctdc_arm_checks
   logic                trig_arm_q;
   logic                cal_arm_q;
   logic                result_fall_q;
-  logic [HoldoffW-1:0] holdoff_left_q;
-  logic [HoldoffW-1:0] holdoff_left_d;
-  logic [HoldoffW-1:0] result_left;
-  logic                age_in_range;
+  logic [HoldoffW-1:0] holdoff_left;
 
-  // A result reaches the arm in A + 1, so S + HOLDOFF lies holdoff - age - 1 cycles ahead.
-  assign age_in_range = trig_age_i >= AgeW'(1) && trig_age_i <= AgeW'(MaxAge);
-  assign result_left  = holdoff_i - HoldoffW'(age_in_range ? trig_age_i : '0) - HoldoffW'(2);
-
-  always_comb begin
-    holdoff_left_d = (holdoff_left_q != '0) ? holdoff_left_q - HoldoffW'(1) : '0;
-    if (trig_seen_i && result_left > holdoff_left_d) begin
-      holdoff_left_d = result_left;
-    end
-  end
+  ctdc_holdoff_model u_holdoff (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .holdoff_i     (holdoff_i),
+      .trig_seen_i   (trig_seen_i),
+      .trig_age_i    (trig_age_i),
+      .holdoff_left_o(holdoff_left)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trig_low_q     <= '0;
-      trig_arm_q     <= 1'b0;
-      cal_arm_q      <= 1'b0;
-      result_fall_q  <= 1'b0;
-      holdoff_left_q <= '0;
+      trig_low_q    <= '0;
+      trig_arm_q    <= 1'b0;
+      cal_arm_q     <= 1'b0;
+      result_fall_q <= 1'b0;
     end else begin
-      trig_low_q     <= trig_arm_o ? '0 : (trig_low_q == GapW'(ArmGap) ? trig_low_q : trig_low_q + 1'b1);
-      trig_arm_q     <= trig_arm_o;
-      cal_arm_q      <= cal_arm_o;
-      holdoff_left_q <= holdoff_left_d;
+      trig_low_q <= trig_arm_o ? '0 : (trig_low_q == GapW'(ArmGap) ? trig_low_q : trig_low_q + 1'b1);
+      trig_arm_q <= trig_arm_o;
+      cal_arm_q  <= cal_arm_o;
       if (trig_arm_o) begin
         result_fall_q <= trig_seen_i;
       end
     end
   end
 
-  `CTDC_ASSERT(HoldoffFromStop_A, trig_arm_o |-> holdoff_left_q == '0)
+  `CTDC_ASSERT(HoldoffFromStop_A, trig_arm_o |-> holdoff_left == '0)
   `CTDC_ASSERT(CalRiseGap_A, cal_arm_o && !cal_arm_q |-> result_fall_q || trig_low_q == GapW'(ArmGap))
   `CTDC_ASSERT(TrigRiseGap_A,
                trig_arm_o && !trig_arm_q |-> result_fall_q || trig_low_q == GapW'(ArmGap))
@@ -285,6 +318,8 @@ module ctdc_cdf_checks
 endmodule
 
 // BINDINGS
+// Proofs instantiate the checkers they need, so the bindings are for simulation only.
+`ifndef SYNTHESIS
 bind ctdc_arm ctdc_arm_checks u_arm_checks (.*);
 bind ctdc_ingress ctdc_ingress_checks #(.NumCh(NumCh)) u_ingress_checks (.*);
 bind ctdc_stream_fifo ctdc_stream_fifo_checks #(
@@ -295,3 +330,4 @@ bind ctdc_stream_fifo ctdc_stream_fifo_checks #(
 bind ctdc_sort ctdc_sort_checks #(.NumLanes(NumLanes)) u_sort_checks (.*);
 bind ctdc_hist ctdc_hist_checks u_hist_checks (.*);
 bind ctdc_cdf ctdc_cdf_checks u_cdf_checks (.*);
+`endif

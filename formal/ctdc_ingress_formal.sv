@@ -11,7 +11,11 @@ module ctdc_ingress_formal
     input macro_res_t [ NumCh-1:0]  macro_res_i,
     input logic                     cnt_load_i,
     input cyc_t                     cnt_load_value_i,
-    input ch_t        [NumEng-1:0]  eng_ch_i
+    input ch_t        [NumEng-1:0]  eng_ch_i,
+    output lookup_req_t [NumCh-1:0] lookup_o,
+    output cyc_t                    cnt_o,
+    output logic        [NumCh-1:0] expect_o,  // model releases a trigger in this cycle
+    output logic        [NumCh-1:0] expect_ovf_o
 );
   localparam int unsigned DueW = MaxAge;  // release due in 0 to MaxAge - 1 cycles
 
@@ -138,6 +142,9 @@ module ctdc_ingress_formal
       end
     end
 
+    assign expect_o[c]     = due_q[0] || bypass;
+    assign expect_ovf_o[c] = bypass ? res_q.ovf : ovf_q;
+
     // PROPERTIES
     always_comb begin
       if (rst_ni) begin
@@ -174,5 +181,8 @@ module ctdc_ingress_formal
       assert (u_dut.release_tag_q == tag - tag_t'(ReleaseAge));
     end
   end
+
+  assign lookup_o = lookup;
+  assign cnt_o    = cnt;
 
 endmodule
