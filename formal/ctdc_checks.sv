@@ -40,6 +40,115 @@ module ctdc_holdoff_model
   assign holdoff_left_o = holdoff_left_q;
 endmodule
 
+// TRIGGER PATH
+module ctdc_path_checks
+  import ctdc_pkg::*;
+#(
+    parameter int unsigned NumCh = 8
+) (
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input lookup_req_t [NumCh-1:0] lookup_i,
+    input ver_t        [NumCh-1:0] version_i,
+    input tp_lane_t    [NumCh-1:0] tp_o
+);
+  `include "ctdc_assert.svh"
+
+  localparam int unsigned Delay = Latency - ReleaseAge;
+
+  logic [NumCh-1:0] release_q    [Delay];
+  logic [NumCh-1:0] release_ovf_q[Delay];
+  ver_t [NumCh-1:0] release_ver_q[Delay];
+  int unsigned      filled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_q <= 0;
+    end else if (filled_q < Delay) begin
+      filled_q <= filled_q + 1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < NumCh; c++) begin
+      release_q[0][c]     <= lookup_i[c].valid;
+      release_ovf_q[0][c] <= lookup_i[c].ovf;
+      release_ver_q[0][c] <= version_i[c];
+    end
+    for (int unsigned k = 1; k < Delay; k++) begin
+      release_q[k]     <= release_q[k-1];
+      release_ovf_q[k] <= release_ovf_q[k-1];
+      release_ver_q[k] <= release_ver_q[k-1];
+    end
+  end
+
+  function automatic int unsigned count_lanes(tp_lane_t [NumCh-1:0] lanes, int unsigned c);
+    int unsigned count;
+    count = 0;
+    for (int unsigned x = 0; x < NumCh; x++) begin
+      count += int'(lanes[x].valid && 32'(lanes[x].ch) == c);
+    end
+    return count;
+  endfunction
+
+  // Every release leaves on tp_o exactly once, Delay cycles later, with its flag and version.
+  for (genvar c = 0; c < NumCh; c++) begin : gen_ch
+    `CTDC_ASSERT(OutputOnce_A, filled_q == Delay |-> count_lanes(tp_o, c) == int'(release_q[Delay-1][c]))
+  end
+
+  for (genvar x = 0; x < NumCh; x++) begin : gen_lane
+    `CTDC_ASSERT(OutputChannel_A, tp_o[x].valid |-> 32'(tp_o[x].ch) < NumCh)
+    `CTDC_ASSERT(OutputPayload_A, filled_q == Delay && tp_o[x].valid && 32'(tp_o[x].ch) < NumCh
+                 |-> tp_o[x].ovf == release_ovf_q[Delay-1][tp_o[x].ch]
+                 && tp_o[x].ver == release_ver_q[Delay-1][tp_o[x].ch])
+  end
+endmodule
+
+// LOOKUP ORDER
+module ctdc_lut_order_checks
+  import ctdc_pkg::*;
+(
+    input logic           clk_i,
+    input logic           rst_ni,
+    input lookup_req_t    lookup_i,
+    input interval_lane_t lane_o
+);
+  `include "ctdc_assert.svh"
+
+  code_t     code_q[LutStages];
+  logic      last_valid_q;
+  code_t     last_code_q;
+  ver_t      last_ver_q;
+  interval_t last_x_q;
+
+  always_ff @(posedge clk_i) begin
+    code_q[0] <= lookup_i.code;
+    for (int unsigned s = 1; s < LutStages; s++) begin
+      code_q[s] <= code_q[s-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_code_q  <= '0;
+      last_ver_q   <= '0;
+      last_x_q     <= '0;
+    end else if (lane_o.valid && !lane_o.ovf) begin
+      last_valid_q <= 1'b1;
+      last_code_q  <= code_q[LutStages-1];
+      last_ver_q   <= lane_o.ver;
+      last_x_q     <= lane_o.x;
+    end
+  end
+
+  // Two lookups of one table version give intervals in the order of their codes.
+  `CTDC_ASSERT(IntervalOrder_A,
+               lane_o.valid && !lane_o.ovf && last_valid_q && lane_o.ver == last_ver_q
+               |-> (code_q[LutStages-1] < last_code_q || lane_o.x >= last_x_q)
+               && (code_q[LutStages-1] > last_code_q || lane_o.x <= last_x_q))
+endmodule
+
 // ARMING
 module ctdc_arm_checks
   import ctdc_pkg::*;
@@ -330,4 +439,12 @@ bind ctdc_stream_fifo ctdc_stream_fifo_checks #(
 bind ctdc_sort ctdc_sort_checks #(.NumLanes(NumLanes)) u_sort_checks (.*);
 bind ctdc_hist ctdc_hist_checks u_hist_checks (.*);
 bind ctdc_cdf ctdc_cdf_checks u_cdf_checks (.*);
+bind ctdc_lut_channel ctdc_lut_order_checks u_lut_order_checks (.*);
+bind ctdc_top ctdc_path_checks #(.NumCh(NumCh)) u_path_checks (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_n),
+    .lookup_i (lookup),
+    .version_i(version),
+    .tp_o     (tp_o)
+);
 `endif
