@@ -127,6 +127,13 @@ def check_events(folder, problems, report, rms_max, peak_max, min_events):
     peak = float(np.max(np.abs(err)))
     mean = float(np.mean(err))
     report.append(f"events {err.size}: rms {rms:.1f} fs, peak {peak:.1f} fs, mean {mean:.1f} fs")
+    channels = np.array([r[0] for r in rows])[~ovf]
+    for ch in np.unique(channels):
+        ch_err = err[channels == ch]
+        report.append(
+            f"channel {ch} events {ch_err.size}: rms {np.sqrt(np.mean(ch_err**2)):.1f} fs, "
+            f"peak {np.max(np.abs(ch_err)):.1f} fs"
+        )
 
     summary = {}
     summary_path = os.path.join(folder, "summary.txt")
