@@ -993,6 +993,11 @@ task automatic drift_accuracy();
     if (u_sb.err_count < 20_000) tb_error($sformatf("only %0d timed events", u_sb.err_count));
     if (rms > 2000.0) tb_error($sformatf("rms error %.1f fs above 2.0 ps", rms));
     if (outside == 0) tb_error("no code fell outside the calibrated span");
+
+    // The drift target has no peak figure, so the script checks the rms alone.
+    stats_open($sformatf("drift_%0dppm", drift_ppm[i]));
+    dump_events(rms, peak, u_sb.err_count);
+    run_stats("--no-tables --min-events 20000 --rms-max 2000 --peak-max inf");
   end
   drift_follow_en = 1'b0;
   disable fork;
