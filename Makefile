@@ -10,7 +10,7 @@ SMALL      := -GNumCh=2 -GNumEng=1
 VLT_WAIVE  := rtl/lint/ctdc.vlt
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test test-long coverage formal mutants mutants-draw synth pnr clean
+.PHONY: all ci lint elab test test-long coverage formal mutants mutants-draw synth pnr gate clean
 
 all: lint elab test
 
@@ -54,10 +54,14 @@ mutants-draw:
 
 # SYNTHESIS AND LAYOUT
 synth:
-	bash syn/run.sh synth $(BUILD)/syn
+	bash syn/run.sh synth $(BUILD)/syn "$(UNIT)" "$(BUILD_SIZE)"
 
 pnr:
-	bash syn/run.sh pnr $(BUILD)/syn
+	bash syn/run.sh pnr $(BUILD)/pnr "$(UNIT)" "$(BUILD_SIZE)"
+
+# GATE-LEVEL SIMULATION
+gate:
+	bash dv/gate/run.sh $(BUILD)/gate $(BUILD)/syn
 
 clean:
 	rm -rf $(BUILD)

@@ -1,19 +1,50 @@
 export PLATFORM          = asap7
-export DESIGN_NAME       = ctdc_top
-export DESIGN_NICKNAME  ?= ctdc_large
 
+# BUILD AND UNIT
+# UNIT names the module to build (ctdc_top or one unit), BUILD_SIZE picks the parameter set.
+export UNIT             ?= ctdc_top
+export BUILD_SIZE       ?= large
+ifeq ($(BUILD_SIZE),large)
+  param_NumCh            = NumCh 8
+  param_NumEng           = NumEng 2
+else ifeq ($(BUILD_SIZE),small)
+  param_NumCh            = NumCh 2
+  param_NumEng           = NumEng 1
+else
+  $(error BUILD_SIZE must be large or small, not '$(BUILD_SIZE)')
+endif
+units                    = ctdc_top ctdc_ingress ctdc_hist ctdc_cdf ctdc_lut ctdc_drift ctdc_merge ctdc_seq
+ifeq ($(filter $(UNIT),$(units)),)
+  $(error UNIT must be one of $(units), not '$(UNIT)')
+endif
+
+# The histogram and scan units take no parameters and the merge unit only NumCh.
+param_names              = NumCh NumEng
+ifneq ($(filter ctdc_hist ctdc_cdf,$(UNIT)),)
+  param_names            =
+endif
+ifeq ($(UNIT),ctdc_merge)
+  param_names            = NumCh
+endif
+
+export DESIGN_NAME       = $(UNIT)
+export DESIGN_NICKNAME   = $(UNIT)_$(BUILD_SIZE)
+export VERILOG_TOP_PARAMS = $(foreach name,$(param_names),$(param_$(name)))
+
+# SOURCES
 export CTDC_ROOT        ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES     = $(addprefix $(CTDC_ROOT)/,$(shell grep -v '^+' $(CTDC_ROOT)/rtl/ctdc.f))
 export VERILOG_INCLUDE_DIRS = $(CTDC_ROOT)/rtl/include
 export VERILOG_DEFINES   = -D CTDC_ASAP7
-export VERILOG_TOP_PARAMS ?= NumCh 8 NumEng 2
 export SDC_FILE          = $(CTDC_ROOT)/syn/constraint.sdc
 
+# SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS        = -noabc
 export SYNTH_HIERARCHICAL ?= 1
 export ADDER_MAP_FILE   :=
 
+# MACROS AND CORNERS
 export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
 export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
 export CORNER            = WC
@@ -22,6 +53,7 @@ export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY   = fake.*
 
+# FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.55
 export MACRO_PLACE_HALO  = 2 2
