@@ -61,7 +61,7 @@ pnr:
 
 # GATE-LEVEL SIMULATION
 gate:
-	bash dv/gate/run.sh $(BUILD)/gate $(BUILD)/syn
+	bash dv/gate/run.sh $(BUILD)/gate $(BUILD)/syn/results/asap7/ctdc_top_small/base/1_2_yosys.v
 
 clean:
 	rm -rf $(BUILD)

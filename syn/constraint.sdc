@@ -9,23 +9,30 @@ set_clock_uncertainty 50 [get_clocks core_clock]
 if {$design eq "ctdc_top"} {
   # Every top port is registered inside the block, so the outside gets most of the cycle.
   set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
-  set input_budget 0.6
-  set output_budget 0.6
+  set input_max [expr {$clock_period * 0.6}]
+  set input_min 0
+  set output_max [expr {$clock_period * 0.6}]
+  set output_min 0
 } else {
-  # A unit port is launched or captured by a register of a neighbouring unit, so each unit
-  # boundary splits the cycle evenly between the two sides. The unit's rst_ni comes from the
-  # top's reset synchronizer and is released synchronously, so its recovery and removal are
-  # timed like any other input.
+  # A unit port is driven by a register of a neighbouring unit or drives one, so the far side
+  # of the port needs only clock-to-Q or setup and the wire between units, for which we set
+  # aside 20% of the cycle. Paths through two units are timed end to end in the whole design.
+  # The earliest a neighbour's register changes an input is its clock insertion delay plus
+  # clock-to-Q, taken as 150 ps because CTS builds a unit's tree with about that delay.
+  # The unit's rst_ni comes from the top's reset synchronizer and is released synchronously,
+  # so its recovery and removal are timed like any other input.
   set data_inputs [all_inputs -no_clocks]
-  set input_budget 0.5
-  set output_budget 0.5
+  set input_max [expr {$clock_period * 0.2}]
+  set input_min 150
+  set output_max [expr {$clock_period * 0.2}]
+  set output_min 0
 }
 
 # PORT DELAYS
-set_input_delay -max [expr {$clock_period * $input_budget}] -clock core_clock $data_inputs
-set_input_delay -min 0 -clock core_clock $data_inputs
-set_output_delay -max [expr {$clock_period * $output_budget}] -clock core_clock [all_outputs]
-set_output_delay -min 0 -clock core_clock [all_outputs]
+set_input_delay -max $input_max -clock core_clock $data_inputs
+set_input_delay -min $input_min -clock core_clock $data_inputs
+set_output_delay -max $output_max -clock core_clock [all_outputs]
+set_output_delay -min $output_min -clock core_clock [all_outputs]
 
 # The top's reset input goes straight into the synchronizer, whose flops are reset
 # asynchronously, so no path from it has a timing relation to the clock.
