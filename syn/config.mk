@@ -54,6 +54,19 @@ export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY   = fake.*
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION ?= 45
+# A unit with SRAM macros needs a core taller than the 167 um macro, so its utilization is low.
+ifeq ($(UNIT),ctdc_hist)
+  export CORE_UTILIZATION ?= 15
+else ifeq ($(UNIT),ctdc_lut)
+  export CORE_UTILIZATION ?= 20
+else
+  export CORE_UTILIZATION ?= 45
+endif
 export PLACE_DENSITY    ?= 0.55
 export MACRO_PLACE_HALO  = 2 2
+
+# TIMING REPAIR
+# Repair works on estimated parasitics, so it overfixes a little to stay clean after extraction.
+# A larger hold margin runs into the repair's buffer limit on small units.
+export SETUP_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 10
