@@ -45,8 +45,10 @@ export SYNTH_HIERARCHICAL ?= 1
 export ADDER_MAP_FILE   :=
 
 # MACROS AND CORNERS
-export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                           $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+                           $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export CORNER            = WC
 export CORNERS           = WC BC
 export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
