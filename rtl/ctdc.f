@@ -1,6 +1,8 @@
 +incdir+rtl/include
 rtl/ctdc_pkg.sv
+rtl/ctdc_merge_pkg.sv
 rtl/ctdc_ram_sp.sv
+rtl/ctdc_ram_2p.sv
 rtl/ctdc_rst_sync.sv
 rtl/ctdc_ingress.sv
 rtl/ctdc_lut_channel.sv
@@ -9,6 +11,7 @@ rtl/ctdc_gain_mul.sv
 rtl/ctdc_divider.sv
 rtl/ctdc_drift_acc.sv
 rtl/ctdc_drift.sv
+rtl/ctdc_lane_stage.sv
 rtl/ctdc_sort.sv
 rtl/ctdc_stream_fifo.sv
 rtl/ctdc_merge.sv

@@ -1,6 +1,7 @@
 // Per-cycle sort, offset subtraction, trigger-position bus and stream log.
 module ctdc_merge
   import ctdc_pkg::*;
+  import ctdc_merge_pkg::*;
 #(
     parameter int unsigned NumCh = 8
 ) (
@@ -79,33 +80,19 @@ module ctdc_merge
   );
 
   // PAD
-  frac_lane_t [NumCh-1:0] pad_in     [PadStages+1];
-  frac_lane_t [NumCh-1:0] pad_q      [  PadStages];  // payload, valid field unused
-  logic       [NumCh-1:0] pad_valid_q[  PadStages];
+  frac_lane_t [NumCh-1:0] pad_in[PadStages+1];
 
   assign pad_in[0] = sorted;
 
   for (genvar p = 0; p < PadStages; p++) begin : gen_pad
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pad_valid_q[p] <= '0;
-      end else begin
-        for (int unsigned x = 0; x < NumCh; x++) begin
-          pad_valid_q[p][x] <= pad_in[p][x].valid;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      pad_q[p] <= pad_in[p];
-    end
-
-    always_comb begin
-      pad_in[p+1] = pad_q[p];
-      for (int unsigned x = 0; x < NumCh; x++) begin
-        pad_in[p+1][x].valid = pad_valid_q[p][x];
-      end
-    end
+    ctdc_lane_stage #(
+        .NumLanes(NumCh)
+    ) u_stage (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .lane_i(pad_in[p]),
+        .lane_o(pad_in[p+1])
+    );
   end
 
   // Group presented in the next cycle, and whether the cycle after it presents nothing.
@@ -166,15 +153,6 @@ module ctdc_merge
   assign tp_o = tp_q;
 
   // REBASE CONTROL
-  typedef enum logic [2:0] {
-    RebaseIdle  = 3'd0,
-    RebaseHigh  = 3'd1,  // high halves of the shadow base
-    RebaseArmed = 3'd2,  // waiting for a cycle with no event
-    RebaseApply = 3'd3,  // cycle T - 1
-    RebaseMark  = 3'd4,  // cycle T, marker offered to the FIFO
-    RebaseWait  = 3'd5   // marker pending behind a gap
-  } rebase_state_e;
-
   rebase_state_e state_q;
   logic          applied_q;
   logic          cnt_load_q;

@@ -59,8 +59,6 @@ module ctdc_sort
   // LEVELS
   frac_lane_t [NumLanes-1:0] level_in[Levels+1];
   frac_lane_t [NumLanes-1:0] level_d [  Levels];
-  frac_lane_t [NumLanes-1:0] lane_q  [  Levels];  // payload, valid field unused
-  logic       [NumLanes-1:0] valid_q [  Levels];
 
   assign level_in[0] = lane_i;
 
@@ -84,26 +82,14 @@ module ctdc_sort
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        valid_q[l] <= '0;
-      end else begin
-        for (int unsigned x = 0; x < NumLanes; x++) begin
-          valid_q[l][x] <= level_d[l][x].valid;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      lane_q[l] <= level_d[l];
-    end
-
-    always_comb begin
-      level_in[l+1] = lane_q[l];
-      for (int unsigned x = 0; x < NumLanes; x++) begin
-        level_in[l+1][x].valid = valid_q[l][x];
-      end
-    end
+    ctdc_lane_stage #(
+        .NumLanes(NumLanes)
+    ) u_stage (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .lane_i(level_d[l]),
+        .lane_o(level_in[l+1])
+    );
   end
 
   assign lane_o = level_in[Levels];
