@@ -1,4 +1,4 @@
-// Stream FIFO storage order and AXI4-Stream hold, following one written record chosen freely.
+// Stream FIFO storage order, room and AXI4-Stream hold, following one written record chosen freely.
 module ctdc_stream_fifo_formal
   import ctdc_pkg::*;
 #(
@@ -15,11 +15,11 @@ module ctdc_stream_fifo_formal
     input logic        [    ChW:0]  pick_slot_i
 );
   localparam int unsigned NumBanks = NumCh + 1;
-  localparam int unsigned BankDepth = (FifoMinDepth + NumBanks - 1) / NumBanks;
+  localparam int unsigned BankDepth = FifoBankDepth;
   localparam int unsigned Depth = NumBanks * BankDepth;
   localparam int unsigned PlaceW = $clog2(Depth);
   localparam int unsigned RowW = $clog2(BankDepth);
-  localparam int unsigned HeldW = $clog2(Depth + 2);
+  localparam int unsigned HeldW = $clog2(Depth + 1);
 
   typedef logic [StreamW-1:0] record_t;
   typedef logic [PlaceW-1:0] place_t;
@@ -141,13 +141,28 @@ module ctdc_stream_fifo_formal
     end
   end
 
+  // FULL RATE
+  // Once a record waits behind the output register, the stream goes on while the banks hold more.
+  logic streaming_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      streaming_q <= 1'b0;
+    end else begin
+      streaming_q <= tvalid && (u_dut.fetch_q || u_dut.buf_valid_q) && u_dut.stored_q != '0;
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_ni) begin
       axis_hold: assert (!stall_q || (tvalid && tdata == stall_data_q));
       axis_last: assert (tlast == tvalid);
-      held_in_range: assert (held_q <= held_t'(Depth + 1));
+      held_in_range: assert (held_q <= held_t'(Depth));
+      room_counts_all: assert (32'(held_q) == Depth - 32'(u_dut.free_q));
       no_empty_beat: assert (!tvalid || held_q != '0);
+      room_cap_idle: assert ((u_dut.wanted <= u_dut.room) == (32'(u_dut.wanted) <= 32'(u_dut.free_q)));
+      no_bubble: assert (!streaming_q || (tvalid && (u_dut.fetch_q || u_dut.buf_valid_q)));
       if (tracking_q && ahead_q == '0 && tvalid) begin
         record_in_order: assert (tdata == data_q);
       end
@@ -155,29 +170,46 @@ module ctdc_stream_fifo_formal
   end
 
   // INDUCTION SUPPORT
+  // Records ahead of the banks, in stream order: output register, buffer, read data.
+  held_t  pipe;
+  held_t  buf_index;
+  held_t  fetch_index;
   place_t rd_place;
   place_t wr_place;
   place_t track_place;
-  held_t  stored;  // records in the banks, past the output register
+  held_t  stored;  // records in the banks
   held_t  track_index;
+  logic   in_banks;
 
+  assign pipe        = held_t'(tvalid) + held_t'(u_dut.buf_valid_q) + held_t'(u_dut.fetch_q);
+  assign buf_index   = held_t'(tvalid);
+  assign fetch_index = held_t'(tvalid) + held_t'(u_dut.buf_valid_q);
   assign rd_place    = place_t'(32'(u_dut.rd_row_q) * NumBanks + 32'(u_dut.rd_bank_q));
   assign wr_place    = place_t'(32'(u_dut.wr_row_q) * NumBanks + 32'(u_dut.wr_bank_q));
-  assign stored      = held_q - held_t'(tvalid);
-  assign track_index = ahead_q - held_t'(tvalid);
+  assign stored      = held_q - pipe;
+  assign track_index = ahead_q - pipe;
   assign track_place = place_t'((32'(rd_place) + 32'(track_index)) % Depth);
+  assign in_banks    = tracking_q && ahead_q >= pipe;
 
   always_comb begin
     if (rst_ni) begin
       assert (32'(u_dut.rd_row_q) < BankDepth && 32'(u_dut.wr_row_q) < BankDepth);
       assert (32'(u_dut.rd_bank_q) < NumBanks && 32'(u_dut.wr_bank_q) < NumBanks);
-      assert (held_q >= held_t'(tvalid));
-      assert (32'(stored) == Depth - 32'(u_dut.free_q));
+      assert (held_q >= pipe);
+      assert (pipe <= held_t'(2));
+      assert (!u_dut.buf_valid_q || tvalid);
+      assert (32'(stored) == 32'(u_dut.stored_q));
       assert (32'(wr_place) == (32'(rd_place) + 32'(stored)) % Depth);
+      if (u_dut.fetch_q) begin
+        assert (32'(u_dut.fetch_bank_q) == (32'(u_dut.rd_bank_q) + NumBanks - 1) % NumBanks);
+      end
       if (tracking_q) begin
         assert (ahead_q < held_q);
-        if (!(ahead_q == '0 && tvalid)) begin
-          assert (track_index < stored);
+        if (u_dut.buf_valid_q && ahead_q == buf_index) begin
+          assert (u_dut.buf_q == data_q);
+        end
+        if (u_dut.fetch_q && ahead_q == fetch_index) begin
+          assert (u_dut.fetched == data_q);
         end
       end
     end
@@ -185,9 +217,8 @@ module ctdc_stream_fifo_formal
 
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
     always_comb begin
-      if (rst_ni && tracking_q && !(ahead_q == '0 && tvalid)
-          && 32'(track_place) % NumBanks == b) begin
-        assert (u_dut.gen_bank[b].mem_q[RowW'(32'(track_place) / NumBanks)] == data_q);
+      if (rst_ni && in_banks && 32'(track_place) % NumBanks == b) begin
+        assert (u_dut.gen_bank[b].u_ram.mem_q[RowW'(32'(track_place) / NumBanks)] == data_q);
       end
     end
   end

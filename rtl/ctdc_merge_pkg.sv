@@ -1,5 +1,13 @@
-// States and record helpers of the merge and its stream FIFO.
+// Types, constants and states of the merge and its stream FIFO.
 package ctdc_merge_pkg;
+  import ctdc_pkg::*;
+
+  // STREAM FIFO
+  localparam int unsigned MaxMarks = 3;  // gap, rebase, gap
+  localparam int unsigned LostW = 32;
+
+  typedef logic [StreamW-1:0] record_t;
+  typedef logic [LostW-1:0] lost_t;
 
   // REBASE CONTROL
   typedef enum logic [2:0] {

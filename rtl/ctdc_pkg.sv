@@ -92,6 +92,7 @@ package ctdc_pkg;
 
   // STREAM
   localparam int unsigned StreamW = 128;
+  localparam int unsigned FifoBankDepth = 64;  // records per stream bank
   localparam int unsigned FifoMinDepth = 64;
 
   // REGISTER FILE

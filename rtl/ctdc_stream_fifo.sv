@@ -1,6 +1,7 @@
-// Stream log FIFO with gap and rebase marker slots and the AXI4-Stream output register.
+// Stream log FIFO in register-file banks, with gap and rebase marker slots and a prefetched output.
 module ctdc_stream_fifo
   import ctdc_pkg::*;
+  import ctdc_merge_pkg::*;
 #(
     parameter int unsigned NumCh = 8
 ) (
@@ -23,21 +24,20 @@ module ctdc_stream_fifo
   `include "ctdc_assert.svh"
 
   localparam int unsigned NumBanks = NumCh + 1;
-  localparam int unsigned BankDepth = (FifoMinDepth + NumBanks - 1) / NumBanks;
+  localparam int unsigned BankDepth = FifoBankDepth;
   localparam int unsigned Depth = NumBanks * BankDepth;
   localparam int unsigned BankW = $clog2(NumBanks);
   localparam int unsigned RowW = $clog2(BankDepth);
   localparam int unsigned CountW = $clog2(Depth + 1);
-  localparam int unsigned MaxMarks = 3;
   localparam int unsigned SlotW = $clog2(MaxMarks + NumCh + 1);  // records offered in one cycle
-  localparam int unsigned LostW = 32;
+  localparam int unsigned PipeW = 2;
+  localparam int unsigned MaxPipe = 2;  // read stage, buffer and output register together
 
-  typedef logic [StreamW-1:0] record_t;
   typedef logic [BankW-1:0] bank_t;
   typedef logic [RowW-1:0] row_t;
   typedef logic [CountW-1:0] count_t;
   typedef logic [SlotW-1:0] slots_t;
-  typedef logic [LostW-1:0] lost_t;
+  typedef logic [PipeW-1:0] pipe_t;
 
   // RECORDS
   // The lane's valid bit decides whether the record is written, not what it holds.
@@ -109,14 +109,16 @@ module ctdc_stream_fifo
   end
 
   // ROOM
+  // Room is the depth less every record held, the read stage, buffer and output register
+  // included, so a beat frees its entry from the next cycle.
   count_t free_q;  // kept instead of the fill count, so the room check starts at a flop
+  count_t stored_q;  // records in the banks
   bank_t  wr_bank_q;
   row_t   wr_row_q;
   bank_t  rd_bank_q;
   row_t   rd_row_q;
 
-  count_t count;
-  slots_t room;  // records that can be written this cycle
+  slots_t room;  // records that can be written this cycle, at most one per bank
   slots_t wanted;
   logic   group_fits;
   logic   keep;
@@ -128,7 +130,6 @@ module ctdc_stream_fifo
   slots_t marks_written;
   slots_t num_written;
 
-  assign count          = count_t'(Depth) - free_q;
   assign room           = (free_q > count_t'(NumBanks)) ? slots_t'(NumBanks) : slots_t'(free_q);
   assign wanted         = slots_t'(mark_count) + slots_t'(group_size_i);
   assign group_fits     = wanted <= room;
@@ -136,7 +137,8 @@ module ctdc_stream_fifo
   assign drop           = (group_size_i != '0) & ~group_fits;
 
   // A gap marker goes in ahead of a kept group, or alone with room left for a full group behind
-  // it. Written any earlier, it lets the next group of the same run drop and log a second marker.
+  // it, even in a cycle whose group is dropped. Written any earlier, it lets the next group of the
+  // same run drop and log a second marker.
   assign pre_room       = free_q >= count_t'(NumCh + 1);
   assign pre_written    = pre_valid_q & (keep | pre_room);
   assign rebase_written = rebase_valid & (keep | (pre_valid_q ? pre_written : free_q != '0));
@@ -173,54 +175,64 @@ module ctdc_stream_fifo
   end
 
   // BANKS
+  logic    issue;  // read of the entry at the read pointer
   record_t bank_rdata[NumBanks];
 
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
-    bank_t   position;
-    logic    write;
-    row_t    row;
-    record_t mem_q    [BankDepth];
+    bank_t position;
+    logic  write;
+    row_t  row;
+    logic  read;
 
     assign position = bank_t'(b) - wr_bank_q
                       + ((bank_t'(b) < wr_bank_q) ? bank_t'(NumBanks) : bank_t'(0));
     assign write = slots_t'(position) < num_written;
     assign row = (bank_t'(b) >= wr_bank_q) ? wr_row_q : next_row(wr_row_q);
+    assign read = issue & (rd_bank_q == bank_t'(b));
 
-    always_ff @(posedge clk_i) begin
-      if (write) begin
-        mem_q[row] <= list[position];
-      end
-    end
+    ctdc_ram_2p #(
+        .Depth(BankDepth),
+        .Width(StreamW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (write),
+        .waddr_i(row),
+        .wdata_i(list[position]),
+        .re_i   (read),
+        .raddr_i(rd_row_q),
+        .rdata_o(bank_rdata[b])
+    );
 
-    assign bank_rdata[b] = mem_q[rd_row_q];
+    `CTDC_ASSERT(NoReadOfWrite_A, !(write && read && row == rd_row_q))
   end
 
   // POINTERS
-  logic read;
-  logic tvalid_q;
+  logic           beat;
   logic [BankW:0] wr_sum;
-  logic wr_wrap;
+  logic           wr_wrap;
 
-  assign read    = (free_q != count_t'(Depth)) & (~tvalid_q | axis_tready_i);
   assign wr_sum  = {1'b0, wr_bank_q} + (BankW + 1)'(num_written);
   assign wr_wrap = wr_sum >= (BankW + 1)'(NumBanks);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q    <= count_t'(Depth);
+      stored_q  <= '0;
       wr_bank_q <= '0;
       wr_row_q  <= '0;
       rd_bank_q <= '0;
       rd_row_q  <= '0;
     end else begin
-      free_q <= free_q - count_t'(num_written) + count_t'(read);
+      free_q   <= free_q - count_t'(num_written) + count_t'(beat);
+      stored_q <= stored_q + count_t'(num_written) - count_t'(issue);
       if (wr_wrap) begin
         wr_bank_q <= bank_t'(wr_sum - (BankW + 1)'(NumBanks));
         wr_row_q  <= next_row(wr_row_q);
       end else begin
         wr_bank_q <= bank_t'(wr_sum);
       end
-      if (read) begin
+      if (issue) begin
         if (rd_bank_q == bank_t'(NumBanks - 1)) begin
           rd_bank_q <= '0;
           rd_row_q  <= next_row(rd_row_q);
@@ -304,18 +316,62 @@ module ctdc_stream_fifo
 
   assign mark_done_o = rebase_written;
 
-  // OUTPUT REGISTER
+  // READ STAGE AND OUTPUT
+  // The data of a read issued in cycle n is at its bank's output in n + 1 and goes to the output
+  // register, or to the buffer while the register is held. A read is issued only while at most
+  // one record will be left in the read stage, buffer and output register after the beat.
+  logic    fetch_q;  // read data at the bank output
+  bank_t   fetch_bank_q;
+  logic    buf_valid_q;
+  record_t buf_q;
+  logic    tvalid_q;
   record_t tdata_q;
+
+  pipe_t   pipe;
+  logic    load;  // output register takes a record
+  record_t fetched;
+
+  assign pipe    = pipe_t'(fetch_q) + pipe_t'(buf_valid_q) + pipe_t'(tvalid_q);
+  assign beat    = tvalid_q & axis_tready_i;
+  assign load    = ~tvalid_q | axis_tready_i;
+  assign issue   = (stored_q != '0) & ((pipe < pipe_t'(MaxPipe)) | beat);
+  assign fetched = bank_rdata[fetch_bank_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tvalid_q <= 1'b0;
-      tdata_q  <= '0;
-    end else if (~tvalid_q | axis_tready_i) begin
-      tvalid_q <= read;
-      if (read) begin
-        tdata_q <= bank_rdata[rd_bank_q];
+      fetch_q      <= 1'b0;
+      fetch_bank_q <= '0;
+      buf_valid_q  <= 1'b0;
+      tvalid_q     <= 1'b0;
+    end else begin
+      fetch_q <= issue;
+      if (issue) begin
+        fetch_bank_q <= rd_bank_q;
       end
+      if (load) begin
+        tvalid_q    <= buf_valid_q | fetch_q;
+        buf_valid_q <= 1'b0;
+      end else if (fetch_q) begin
+        buf_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  // The output data is reset because every output is low in reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tdata_q <= '0;
+    end else if (load && buf_valid_q) begin
+      tdata_q <= buf_q;
+    end else if (load && fetch_q) begin
+      tdata_q <= fetched;
+    end
+  end
+
+  // The buffer fills only behind a held output register, and then no other read is in flight.
+  always_ff @(posedge clk_i) begin
+    if (fetch_q && !load) begin
+      buf_q <= fetched;
     end
   end
 
@@ -341,13 +397,20 @@ module ctdc_stream_fifo
 
   `CTDC_ASSERT(AxisHold_A, tvalid_q && !axis_tready_i |=> tvalid_q && $stable(tdata_q))
   `CTDC_ASSERT(NoOverflow_A, count_t'(num_written) <= free_q)
-  `CTDC_ASSERT(NoUnderflow_A, read |-> count != '0)
-  `CTDC_ASSERT(CountInRange_A, free_q <= count_t'(Depth))
+  `CTDC_ASSERT(BankRoom_A, 32'(stored_q) + 32'(num_written) <= Depth)
+  `CTDC_ASSERT(NoEmptyBeat_A, beat |-> free_q != count_t'(Depth))
+  `CTDC_ASSERT(HeldAgree_A, 32'(stored_q) + 32'(pipe) == Depth - 32'(free_q))
   `CTDC_ASSERT(SlotsPerCycle_A, num_written <= slots_t'(NumBanks))
+  `CTDC_ASSERT(RoomCapIdle_A, (wanted <= room) == (32'(wanted) <= 32'(free_q)))
   `CTDC_ASSERT(RowsInRange_A, 32'(wr_row_q) < BankDepth && 32'(rd_row_q) < BankDepth)
   `CTDC_ASSERT(BanksInRange_A, 32'(wr_bank_q) < NumBanks && 32'(rd_bank_q) < NumBanks)
   `CTDC_ASSERT(PointersAgree_A, (place(wr_row_q, wr_bank_q) + Depth - place(rd_row_q, rd_bank_q
-               )) % Depth == 32'(count) % Depth)
+               )) % Depth == 32'(stored_q) % Depth)
+  `CTDC_ASSERT(PipeBound_A, pipe <= pipe_t'(MaxPipe))
+  `CTDC_ASSERT(BufferBehindOutput_A, buf_valid_q |-> tvalid_q)
+  `CTDC_ASSERT(BufferFree_A, fetch_q |-> !buf_valid_q)
+  `CTDC_ASSERT(Streaming_A, tvalid_q && (fetch_q || buf_valid_q) && stored_q != '0 |=> tvalid_q
+               && (fetch_q || buf_valid_q))
   `CTDC_ASSERT(GroupSize_A, group_size_i == (ChW + 1)'(group_count(group_i)))
   `CTDC_ASSERT(PostNeedsRebase_A, post_valid_q |-> rebase_valid_q)
   `CTDC_ASSERT(OneRebasePending_A, mark_i |-> !rebase_valid_q)
@@ -397,8 +460,8 @@ module ctdc_stream_fifo
     gap_pair = 1'b0;
     for (int unsigned j = 0; j < NumBanks; j++) begin
       if (slots_t'(j) < num_written) begin
-        gap_pair |= gap_last & (list[j][StreamW-1-:2] == RecGap);
-        gap_last = list[j][StreamW-1-:2] == RecGap;
+        gap_pair |= gap_last & (rec_kind_e'(list[j][StreamW-1-:2]) == RecGap);
+        gap_last = rec_kind_e'(list[j][StreamW-1-:2]) == RecGap;
       end
     end
   end
@@ -432,5 +495,6 @@ module ctdc_stream_fifo
   `CTDC_COVER(RebaseBehindGap_C, rebase_written && pre_written)
   `CTDC_COVER(GapAfterRebase_C, rebase_left && drop)
   `CTDC_COVER(AllSlots_C, num_written == slots_t'(NumBanks))
+  `CTDC_COVER(BufferUsed_C, fetch_q && !load)
 
 endmodule
