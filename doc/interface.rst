@@ -447,19 +447,22 @@ interrupt is raised, and a gap marker becomes pending. While a gap marker is
 pending, every further dropped group adds its size to the marker's count and
 gives the marker its last timestamp.
 
-A pending gap marker is written in the same cycle as the next group that is
-kept, ahead of it, or on its own once the FIFO has room for the marker and a
-full group of NumCh records. A run of dropped groups with no kept event or
-rebase marker between them is therefore logged as one gap marker. A pending
-rebase marker is written as soon as the markers ahead of it have been written
-and it fits. Records leave in the order of the events they describe, so the
-stream is nondecreasing in time between rebase markers. The trigger-position
-bus never waits for the FIFO. With ``axis_tready_i`` held high, no group is
-ever dropped.
+A pending gap marker is written ahead of the next group that is kept. It is
+also written on its own in any cycle that starts with room for the marker and
+a full group of NumCh records, even when that cycle's group is dropped. A run
+of dropped groups with no kept event or rebase marker between them is
+therefore logged as one gap marker. A pending rebase marker is written as soon
+as the markers ahead of it have been written and it fits. Records leave in the
+order of the events they describe, so the stream is nondecreasing in time
+between rebase markers. The trigger-position bus never waits for the FIFO.
+With ``axis_tready_i`` held high, no group is ever dropped.
 
-Room is counted as the free entries at the start of the cycle, at most NumCh +
-1 records are written in one cycle, and the AXI4-Stream output register holds
-one record beyond the FIFO depth.
+Room is the FIFO depth less every record the FIFO holds, the one in the
+AXI4-Stream output register included, counted at the start of the cycle. A
+beat accepted in cycle n frees one record of room from cycle n + 1. At most
+NumCh + 1 records are written in one cycle. Two or more markers are pending
+only while the room is at most NumCh + 1, so the markers and a group that fit
+the room never exceed that.
 
 Rebase
 ------

@@ -158,12 +158,27 @@ writes in a cycle. Records are read back in the same rotating order, one a
 cycle.
 
 Because the read is registered, the read side issues its address one cycle
-ahead of the data and keeps a small output buffer ahead of the AXI4-Stream
-output register. A read is issued only when the buffer will have room for its
-data, so with ``axis_tready_i`` high one record leaves every cycle. The room
-check counts only the entries in the banks. A record written in cycle n can
-be read from cycle n + 1, and a read and a write of the same entry in one cycle
-never happen, which is asserted.
+ahead of the data. The data of a read goes to the AXI4-Stream output register,
+or to a one-record buffer ahead of it while the register is held. A read is
+issued when the banks hold a record and at most one record will be left in the
+read stage, the buffer and the output register after this cycle's beat. These
+never hold more than two records together, and with ``axis_tready_i`` high one
+record leaves every cycle.
+
+The read side counts the records in the banks, and the write side counts room
+as the depth less every record held, the read stage, buffer and output
+register included. Both counts are flops. A beat in cycle n therefore adds to
+the room from cycle n + 1 whatever the buffer holds. A record written in cycle
+n can be read from cycle n + 1. A read takes an occupied entry and a write a
+free one, so a read and a write of the same entry never happen in one cycle,
+which is asserted in the FIFO and in the wrapper.
+
+Up to three markers can be pending, a gap, the rebase and a gap opened behind
+it. Two or more are pending only while the room is at most NumCh + 1, because
+a pending gap is written as soon as it fits beside a full group. The records
+of a cycle therefore never exceed the NumCh + 1 banks. The write side still
+caps a cycle at NumCh + 1 records, and an assertion checks that the cap never
+changes a decision made on the room alone.
 
 RAMs
 ----
