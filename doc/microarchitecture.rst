@@ -173,7 +173,7 @@ n can be read from cycle n + 1. A read takes an occupied entry and a write a
 free one, so a read and a write of the same entry never happen in one cycle,
 which is asserted in the FIFO and in the wrapper.
 
-Up to three markers can be pending, a gap, the rebase and a gap opened behind
+Up to three markers can be pending: a gap, the rebase and a gap opened behind
 it. Two or more are pending only while the room is at most NumCh + 1, because
 a pending gap is written as soon as it fits beside a full group. The records
 of a cycle therefore never exceed the NumCh + 1 banks. The write side still
