@@ -975,6 +975,7 @@ task automatic drift_accuracy();
       check_gain(c, longint'(drift_model[c].gain), $sformatf("drift %0d ppm", drift_ppm[i]));
     end
     u_sb.stats_reset();
+    u_sb.log_en = 1'b1;
     outside = 0;
     for (int c = 0; c < NumCh; c++) if (mask[c]) outside -= trig_outside[c];
     trigger_traffic(mask, 20_000, 2_000_000);
