@@ -512,15 +512,48 @@ Registers
 APB4 timing
 ~~~~~~~~~~~
 
-The block samples the setup phase and answers in the first access cycle with
-no wait state, except for LUT_DATA and the EDGE registers, which hold
-``pready_o`` low until the window access has been done. A write takes effect
-at the rising edge that ends the setup phase. A read returns the value the
-register had in the setup cycle. ``pslverr_o`` is set with ``pready_o`` for
-an unmapped address, a write to a read-only register, and a refused access. A
-refused or erroring write changes nothing. ``pprot_i`` is ignored. Byte lanes
-with ``pstrb_i`` low are left unchanged on writable registers and count as
-zero on W1C and command registers. Reads of write-only registers return 0.
+The block registers the setup phase and decodes the access from those flops in
+the first access cycle, so every transfer has at least one wait state. With
+the setup phase in cycle n (``psel_i`` high, ``penable_i`` low), a transfer to
+any register other than LUT_DATA and EDGE_KLO to EDGE_STEP runs as follows.
+
+========= ====================================================================
+Cycle     What happens
+========= ====================================================================
+n         setup phase, sampled at the rising edge that ends it
+n + 1     first access cycle, with ``pready_o`` low; the access is decoded and
+          checked against the state of this cycle
+n + 2     ``pready_o`` is high for this cycle only, with ``pslverr_o`` and
+          ``prdata_o``; a write holds its new value and a command is accepted
+========= ====================================================================
+
+A write takes effect at the rising edge that ends cycle n + 1, so the
+register reads its new value from cycle n + 2. A read returns the value the
+register had in cycle n + 1. In particular:
+
+* CNT_LO returns ``cycle_o`` of cycle n + 1, and the same read latches bits
+  47:32 of that value into CNT_HI, which reads it from cycle n + 2.
+* A write to an RC counter leaves it holding the increments of cycle n + 1
+  only.
+* A W1C write of a bit in IRQ_STATUS or CH_STATUS and a hardware set of that
+  bit in cycle n + 1 leave the bit set. A set in cycle n + 2 or later is
+  never lost.
+* Refusals are decided on the state of cycle n + 1 (CAL_STATE, CHECK_BUSY,
+  SHADOW_VALID, GAIN_READY, REBASE_BUSY, INIT_DONE, LUT_SEL).
+
+LUT_DATA and EDGE_KLO to EDGE_STEP are checked in cycle n + 1 as well, and a
+refused access is answered in cycle n + 2. An accepted access sends its window
+request in cycle n + 2 and holds it until the LUT acknowledges it, and
+``pready_o`` rises in the cycle after the acknowledge, so such a transfer has
+at least two wait states. A read returns the word of the acknowledge cycle. A
+partly strobed write takes two window accesses. EDGE_VREF is answered like a
+plain register.
+
+``pslverr_o`` is set with ``pready_o`` for an unmapped address, a write to a
+read-only register, and a refused access. A refused or erroring write changes
+nothing. ``pprot_i`` is ignored. Byte lanes with ``pstrb_i`` low are left
+unchanged on writable registers and count as zero on W1C and command
+registers. Reads of write-only registers return 0.
 
 Map
 ~~~
@@ -665,7 +698,7 @@ Widths of per-channel fields are NumCh bits, bit c for channel c.
      - CNT_LO
      - RO
      - 
-     - [31:0] ``cycle_o`` in the setup cycle; the read latches [47:32] into CNT_HI
+     - [31:0] ``cycle_o`` in the first access cycle; the read latches [47:32] into CNT_HI
    * - 0x06C
      - CNT_HI
      - RO
@@ -796,7 +829,7 @@ Where requests meet
    * - W1C of an IRQ_STATUS or CH_STATUS bit and a hardware set of it
      - the bit stays set
    * - APB write of TRIG_EN, CAL_EN, HOLDOFF, M and the logic that uses them
-     - the new value is used from the next cycle; M, BIN_SHIFT and CAL_TIMEOUT are sampled at the start of a collection, SPAN_MIN and SPAN_MAX at the start of its scan, and HOLDOFF in cycle A + 1 for a trigger result presented in cycle A
+     - the new value is used from the cycle in which ``pready_o`` rises; M, BIN_SHIFT and CAL_TIMEOUT are sampled at the start of a collection, SPAN_MIN and SPAN_MAX at the start of its scan, and HOLDOFF in cycle A + 1 for a trigger result presented in cycle A
    * - CAL_EN cleared during a calibration
      - the calibration runs to its end; the channel is not visited again
    * - swap and a lookup on the channel
@@ -816,7 +849,7 @@ Where requests meet
    * - REBASE while a rebase marker is pending
      - refused
    * - counter load and CNT_LO read
-     - the read returns the value of the setup cycle
+     - the read returns the value of the first access cycle
 
 Errors
 ------

@@ -146,6 +146,35 @@ Merge
   loaded. ``rebase_busy_o`` is high from then until the marker is written.
 * ``drop_events_o`` gives the number of events dropped in the cycle.
 
+Sequencer
+~~~~~~~~~
+
+``ctdc_seq`` holds the register file, one ``ctdc_arm`` per channel and one
+``ctdc_sched`` per engine. The register file is split three ways:
+``ctdc_regs`` decodes accesses and holds the plain registers and the read
+multiplexer, ``ctdc_regs_irq`` the RC counters, IRQ_STATUS and the sticky
+CH_STATUS bits, and ``ctdc_regs_win`` the LUT window and the V_ref write.
+
+* The APB setup phase goes into a flop in cycle n and is decoded in cycle
+  n + 1, so no APB input reaches further than a flop. The response flops
+  answer in cycle n + 2.
+* A command decoded in cycle d drives ``swap_req_o``, ``shadow_loaded_o``,
+  ``vref_wr_o`` and the first cycle of ``rebase_req_o`` or ``win_req_o`` in
+  cycle d + 1.
+* The scheduler hold of a channel is raised in cycle d from the address alone
+  for window and SHADOW_LOADED accesses, and then for as long as the window
+  request of that channel is out, so a pick never lands on a channel whose
+  access was just checked.
+* ``check_busy_i[c]`` from the LUT counts as busy for the refusals of window
+  accesses to the shadow bank and of SHADOW_LOADED. ``check_fail_i[c]`` sets
+  the sticky LOAD_FAIL and its interrupt.
+* A SHADOW_LOADED decoded in cycle d marks the channel as loading from d + 1.
+  The scheduler skips a loading or checking channel. It moves it to Ready in
+  the first cycle after d + 1 with ``check_busy_i[c]`` low and
+  ``shadow_valid_i[c]`` high, and ``check_fail_i[c]`` returns it to Idle, so
+  it is calibrated again. Cycle d + 1 is left out because the check shows busy
+  only from d + 2.
+
 Stream FIFO
 ~~~~~~~~~~~
 

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/ctdc_pkg.sv
+rtl/ctdc_seq_pkg.sv
 rtl/ctdc_ram_sp.sv
 rtl/ctdc_rst_sync.sv
 rtl/ctdc_ingress.sv
@@ -16,6 +17,8 @@ rtl/ctdc_hist.sv
 rtl/ctdc_cdf.sv
 rtl/ctdc_arm.sv
 rtl/ctdc_sched.sv
+rtl/ctdc_regs_irq.sv
+rtl/ctdc_regs_win.sv
 rtl/ctdc_regs.sv
 rtl/ctdc_seq.sv
 rtl/ctdc_top.sv

@@ -1,6 +1,7 @@
-// APB4 slave, register file, counters and interrupts.
+// APB4 slave, address decode and plain registers of the register file.
 module ctdc_regs
   import ctdc_pkg::*;
+  import ctdc_seq_pkg::*;
 #(
     parameter int unsigned NumCh  = 8,
     parameter int unsigned NumEng = 2
@@ -37,6 +38,8 @@ module ctdc_regs
     input logic        [ NumCh-1:0] active_bank_i,
     input ver_t        [ NumCh-1:0] version_i,
     input logic        [ NumCh-1:0] shadow_valid_i,
+    input logic        [ NumCh-1:0] check_busy_i,
+    input logic        [ NumCh-1:0] check_fail_i,
     input logic        [ NumCh-1:0] gain_ready_i,
     input logic        [ NumCh-1:0] no_ref_i,
     input logic        [ NumCh-1:0] drift_fault_i,
@@ -76,14 +79,9 @@ module ctdc_regs
 
   `include "ctdc_assert.svh"
 
-  localparam int unsigned StrbW = ApbDataW / 8;
-  localparam int unsigned WordW = ApbAddrW - 2;
-  localparam int unsigned FifoDepth = (NumCh + 1) * ((FifoMinDepth + NumCh) / (NumCh + 1));
+  localparam int unsigned FifoDepth = fifo_depth(NumCh);
   localparam int unsigned CmdW = 2;  // REBASE command bits
-  localparam int unsigned StickyW = 5;  // CH_STATUS bits 19:15
   localparam int unsigned CycHiW = CycW - ApbDataW;  // high half of counter and offset
-
-  typedef logic [ApbDataW-1:0] word_t;
 
   // ADDRESS MAP
   localparam logic [ApbAddrW-1:0] AddrId = 'h000;
@@ -134,108 +132,42 @@ module ctdc_regs
   localparam logic [1:0] ChWordStatus = 2'd0;
   localparam logic [1:0] ChWordGain = 2'd1;
 
-  // Bits of CH_STATUS.
-  localparam int unsigned StickyLsb = 15;
+  // Bits of LUT_SEL.
   localparam int unsigned LutSelBankBit = 8;
 
-  // Sticky status of a channel, in CH_STATUS order from bit 15.
-  typedef struct packed {
-    logic drift_fault;
-    logic fail_total;
-    logic fail_span;
-    logic fail_sat;
-    logic starved;
-  } sticky_t;
+  // APB ACCESS REGISTER
+  // The setup phase is registered and decoded in the first access cycle, so the APB inputs see
+  // only a flop. Every access therefore takes at least one wait state.
+  apb_req_t req_d, req_q;
+  logic access;
 
-  typedef enum logic [5:0] {
-    RegNone,
-    RegId,
-    RegConfig,
-    RegCtrl,
-    RegTrigEn,
-    RegCalEn,
-    RegHoldoff,
-    RegCalM,
-    RegCalTimeout,
-    RegBinShift,
-    RegSpanMin,
-    RegSpanMax,
-    RegStatus,
-    RegIrqStatus,
-    RegIrqEnable,
-    RegErrAge,
-    RegErrPend,
-    RegCalStray,
-    RegCalExcess,
-    RegDropEvents,
-    RegOffsetFrac,
-    RegOffsetLo,
-    RegOffsetHi,
-    RegCntLoadLo,
-    RegCntLoadHi,
-    RegRebase,
-    RegCntLo,
-    RegCntHi,
-    RegActOffsetFrac,
-    RegActOffsetLo,
-    RegActOffsetHi,
-    RegSwap,
-    RegShadowLoaded,
-    RegLutSel,
-    RegLutIndex,
-    RegLutData,
-    RegEdgeKlo,
-    RegEdgeKhi,
-    RegEdgeLlo,
-    RegEdgeLhi,
-    RegEdgeStep,
-    RegEdgeVref,
-    RegChStatus,
-    RegChGain
-  } reg_e;
+  assign req_d.valid = psel_i && !penable_i;
+  assign req_d.write = pwrite_i;
+  assign req_d.addr = paddr_i;
+  assign req_d.wdata = pwdata_i;
+  assign req_d.strb = pstrb_i;
 
-  typedef enum logic [1:0] {
-    WinIdle,
-    WinAccess,  // request out, waiting for the ack
-    WinMerge    // read half of a partial write done
-  } win_state_e;
+  assign access = req_q.valid;
 
-  function automatic logic [ChW:0] popcount(logic [MaxCh-1:0] bits);
-    logic [ChW:0] count;
-    count = '0;
-    for (int unsigned i = 0; i < MaxCh; i++) begin
-      count = count + (ChW + 1)'(bits[i]);
-    end
-    return count;
-  endfunction
-
-  function automatic logic [ErrCntW-1:0] err_count(logic [ErrCntW-1:0] base, logic [ChW:0] inc);
-    logic [ErrCntW:0] sum;
-    sum = {1'b0, base} + (ErrCntW + 1)'(inc);
-    return sum[ErrCntW] ? '1 : sum[ErrCntW-1:0];
-  endfunction
-
-  // APB SETUP PHASE
-  logic setup;
-  logic [WordW-1:0] word;
+  // DECODE
+  logic [ApbWordW-1:0] word;
   ch_t addr_ch;
   reg_e sel;
-  word_t wmask;
+  apb_word_t wmask;
   // Command and W1C registers use only some of the bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  word_t cmd;
+  apb_word_t cmd;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign setup = psel_i && !penable_i;
-  assign word = paddr_i[ApbAddrW-1:2];
-  assign addr_ch = paddr_i[ChStride+ChW-1:ChStride];
+  assign word = req_q.addr[ApbAddrW-1:2];
+  assign addr_ch = req_q.addr[ChStride+ChW-1:ChStride];
 
   always_comb begin
-    for (int unsigned b = 0; b < StrbW; b++) begin
-      wmask[8*b+:8] = {8{pstrb_i[b]}};
+    for (int unsigned b = 0; b < ApbStrbW; b++) begin
+      wmask[8*b+:8] = {8{req_q.strb[b]}};
     end
   end
-  assign cmd = pwdata_i & wmask;
+  assign cmd = req_q.wdata & wmask;
 
   always_comb begin
     sel = RegNone;
@@ -284,12 +216,13 @@ module ctdc_regs
       default:                         sel = RegNone;
     endcase
 
+
     // Channel blocks of channels the build lacks stay unmapped.
-    if (paddr_i[ApbAddrW-1:ChStride+ChW] == AddrChBase[ApbAddrW-1:ChStride+ChW]
+    if (req_q.addr[ApbAddrW-1:ChStride+ChW] == AddrChBase[ApbAddrW-1:ChStride+ChW]
         && 32'(addr_ch) < NumCh) begin
-      if (paddr_i[ChStride-1:2] == ChWordStatus) begin
+      if (req_q.addr[ChStride-1:2] == ChWordStatus) begin
         sel = RegChStatus;
-      end else if (paddr_i[ChStride-1:2] == ChWordGain) begin
+      end else if (req_q.addr[ChStride-1:2] == ChWordGain) begin
         sel = RegChGain;
       end
     end
@@ -305,34 +238,23 @@ module ctdc_regs
   logic [BinShiftW-1:0] bin_shift_d, bin_shift_q;
   logic [SpanW-1:0] span_min_d, span_min_q;
   logic [SpanW-1:0] span_max_d, span_max_q;
-  logic [NumIrq-1:0] irq_status_d, irq_status_q;
-  logic [NumIrq-1:0] irq_enable_d, irq_enable_q;
-  logic [NumIrq-1:0] irq_set;
-  logic irq_q;
-  logic [ErrCntW-1:0] err_age_d, err_age_q;
-  logic [ErrCntW-1:0] err_pend_d, err_pend_q;
-  logic [ErrCntW-1:0] cal_stray_d, cal_stray_q;
-  logic [ErrCntW-1:0] cal_excess_d, cal_excess_q;
-  logic [DropCntW-1:0] drop_events_d, drop_events_q;
-  logic [DropCntW:0] drop_sum;
+  logic [IrqW-1:0] irq_enable_d, irq_enable_q;
   frac_t offset_frac_d, offset_frac_q;
-  word_t offset_lo_d, offset_lo_q;
+  apb_word_t offset_lo_d, offset_lo_q;
   logic [CycHiW-1:0] offset_hi_d, offset_hi_q;
-  word_t cnt_load_lo_d, cnt_load_lo_q;
+  apb_word_t cnt_load_lo_d, cnt_load_lo_q;
   logic [CycHiW-1:0] cnt_load_hi_d, cnt_load_hi_q;
   logic [CycHiW-1:0] cnt_hi_d, cnt_hi_q;
   ts_t act_offset_d, act_offset_q;
   rebase_req_t rebase_req_d, rebase_req_q;
   ch_t lut_sel_ch_d, lut_sel_ch_q;
   logic lut_sel_bank_d, lut_sel_bank_q;
-  code_t lut_index_d, lut_index_q;
-  sticky_t [NumCh-1:0] sticky_d, sticky_q;
   logic [NumCh-1:0] shadow_loaded_q;
-  vref_write_t vref_wr_d, vref_wr_q;
-  logic  rebase_busy;
-  word_t lut_sel_word;
+  code_t lut_index;
+  logic rebase_busy;
+  apb_word_t lut_sel_word;
 
-  assign lut_sel_word = word_t'(lut_sel_ch_q) | (word_t'(lut_sel_bank_q) << LutSelBankBit);
+  assign lut_sel_word = apb_word_t'(lut_sel_ch_q) | (apb_word_t'(lut_sel_bank_q) << LutSelBankBit);
 
   // ACCESS CHECKS
   logic is_ro;
@@ -357,9 +279,10 @@ module ctdc_regs
 
   assign rebase_busy = rebase_req_q.valid || rebase_busy_i;
 
+  // A channel is busy while it calibrates and while its loaded table is checked.
   always_comb begin
     for (int unsigned c = 0; c < NumCh; c++) begin
-      busy[c] = cal_state_i[c] inside {CalDrain, CalCollect, CalScan, CalSettle};
+      busy[c] = cal_state_i[c] inside {CalDrain, CalCollect, CalScan, CalSettle} || check_busy_i[c];
     end
     swap_ok    = shadow_valid_i & gain_ready_i & ~swap_req_i;
 
@@ -376,14 +299,14 @@ module ctdc_regs
     end
   end
 
-  assign lut_refused = !init_done_i || !sel_ok || (pwrite_i && sel_active)
+  assign lut_refused = !init_done_i || !sel_ok || (req_q.write && sel_active)
       || (!sel_active && sel_busy);
 
   always_comb begin
     refused = 1'b0;
     if (is_lut) begin
       refused = lut_refused;
-    end else if (pwrite_i) begin
+    end else if (req_q.write) begin
       case (sel)
         RegSwap:         refused = |(cmd[NumCh-1:0] & ~swap_ok);
         RegShadowLoaded: refused = |(cmd[NumCh-1:0] & busy);
@@ -393,36 +316,36 @@ module ctdc_regs
     end
   end
 
-  assign error = sel == RegNone || (pwrite_i && is_ro) || refused;
-  assign wr_ok = setup && pwrite_i && !error;
+  assign error = sel == RegNone || (req_q.write && is_ro) || refused;
+  assign wr_ok = access && req_q.write && !error;
 
-  function automatic word_t merge(word_t old_value);
-    return (old_value & ~wmask) | (pwdata_i & wmask);
+  function automatic apb_word_t merge(apb_word_t old_value);
+    return (old_value & ~wmask) | (req_q.wdata & wmask);
   endfunction
 
   // WRITE DATA
-  word_t merged;
+  apb_word_t merged;
 
   always_comb begin
     case (sel)
-      RegCtrl:       merged = merge(word_t'(ctrl_q));
-      RegTrigEn:     merged = merge(word_t'(trig_en_q));
-      RegCalEn:      merged = merge(word_t'(cal_en_q));
-      RegHoldoff:    merged = merge(word_t'(holdoff_q));
-      RegCalM:       merged = merge(word_t'(cal_m_q));
-      RegCalTimeout: merged = merge(word_t'(cal_timeout_q));
-      RegBinShift:   merged = merge(word_t'(bin_shift_q));
-      RegSpanMin:    merged = merge(word_t'(span_min_q));
-      RegSpanMax:    merged = merge(word_t'(span_max_q));
-      RegIrqEnable:  merged = merge(word_t'(irq_enable_q));
-      RegOffsetFrac: merged = merge(word_t'(offset_frac_q));
+      RegCtrl:       merged = merge(apb_word_t'(ctrl_q));
+      RegTrigEn:     merged = merge(apb_word_t'(trig_en_q));
+      RegCalEn:      merged = merge(apb_word_t'(cal_en_q));
+      RegHoldoff:    merged = merge(apb_word_t'(holdoff_q));
+      RegCalM:       merged = merge(apb_word_t'(cal_m_q));
+      RegCalTimeout: merged = merge(apb_word_t'(cal_timeout_q));
+      RegBinShift:   merged = merge(apb_word_t'(bin_shift_q));
+      RegSpanMin:    merged = merge(apb_word_t'(span_min_q));
+      RegSpanMax:    merged = merge(apb_word_t'(span_max_q));
+      RegIrqEnable:  merged = merge(apb_word_t'(irq_enable_q));
+      RegOffsetFrac: merged = merge(apb_word_t'(offset_frac_q));
       RegOffsetLo:   merged = merge(offset_lo_q);
-      RegOffsetHi:   merged = merge(word_t'(offset_hi_q));
+      RegOffsetHi:   merged = merge(apb_word_t'(offset_hi_q));
       RegCntLoadLo:  merged = merge(cnt_load_lo_q);
-      RegCntLoadHi:  merged = merge(word_t'(cnt_load_hi_q));
+      RegCntLoadHi:  merged = merge(apb_word_t'(cnt_load_hi_q));
       RegLutSel:     merged = merge(lut_sel_word);
-      RegLutIndex:   merged = merge(word_t'(lut_index_q));
-      RegEdgeVref:   merged = merge(word_t'(sel_vref));
+      RegLutIndex:   merged = merge(apb_word_t'(lut_index));
+      RegEdgeVref:   merged = merge(apb_word_t'(sel_vref));
       default:       merged = '0;
     endcase
   end
@@ -466,7 +389,7 @@ module ctdc_regs
         RegBinShift:   bin_shift_d = merged[BinShiftW-1:0];
         RegSpanMin:    span_min_d = merged[SpanW-1:0];
         RegSpanMax:    span_max_d = merged[SpanW-1:0];
-        RegIrqEnable:  irq_enable_d = merged[NumIrq-1:0];
+        RegIrqEnable:  irq_enable_d = merged[IrqW-1:0];
         RegOffsetFrac: offset_frac_d = merged[FracW-1:0];
         RegOffsetLo:   offset_lo_d = merged;
         RegOffsetHi:   offset_hi_d = merged[CycHiW-1:0];
@@ -478,79 +401,6 @@ module ctdc_regs
         end
         default:       ;
       endcase
-    end
-  end
-
-  // COUNTERS
-  // A write clears a counter and that cycle's increments still count.
-  logic clear_err_age;
-  logic clear_err_pend;
-  logic clear_cal_stray;
-  logic clear_cal_excess;
-  logic clear_drop_events;
-
-  assign clear_err_age = wr_ok && sel == RegErrAge;
-  assign clear_err_pend = wr_ok && sel == RegErrPend;
-  assign clear_cal_stray = wr_ok && sel == RegCalStray;
-  assign clear_cal_excess = wr_ok && sel == RegCalExcess;
-  assign clear_drop_events = wr_ok && sel == RegDropEvents;
-
-  assign err_age_d = err_count(clear_err_age ? '0 : err_age_q, popcount(MaxCh'(err_age_i)));
-  assign err_pend_d = err_count(clear_err_pend ? '0 : err_pend_q, popcount(MaxCh'(err_pend_i)));
-  assign cal_stray_d = err_count(clear_cal_stray ? '0 : cal_stray_q, popcount(MaxCh'(cal_stray_i)));
-  assign cal_excess_d = err_count(
-      clear_cal_excess ? '0 : cal_excess_q, popcount(MaxCh'(hist_excess_i))
-  );
-
-  assign drop_sum = {1'b0, clear_drop_events ? '0 : drop_events_q} + (DropCntW + 1)'(drop_events_i);
-  assign drop_events_d = drop_sum[DropCntW] ? '1 : drop_sum[DropCntW-1:0];
-
-  // INTERRUPTS
-  always_comb begin
-    irq_set = '0;
-    irq_set[IrqAgeErr] = |err_age_i;
-    irq_set[IrqPendErr] = |err_pend_i;
-    for (int unsigned e = 0; e < NumEng; e++) begin
-      irq_set[IrqCalPass] |= cal_result_i[e].valid && cal_result_i[e].pass;
-      irq_set[IrqCalFail] |= cal_result_i[e].valid && !cal_result_i[e].pass;
-    end
-    irq_set[IrqStarved] = |hist_abort_i;
-    irq_set[IrqDrift]   = |drift_fault_i;
-    irq_set[IrqDrop]    = drop_events_i != '0;
-    irq_set[IrqSwap]    = |swap_i;
-    irq_set[IrqRebase]  = rebase_applied_i;
-
-    // A hardware set wins over a clear in the same cycle.
-    irq_status_d = irq_status_q;
-    if (wr_ok && sel == RegIrqStatus) begin
-      irq_status_d = irq_status_q & ~cmd[NumIrq-1:0];
-    end
-    irq_status_d = irq_status_d | irq_set;
-  end
-
-  // CHANNEL STATUS
-  always_comb begin
-    for (int unsigned c = 0; c < NumCh; c++) begin
-      sticky_t hw_set;
-
-      hw_set = '0;
-      for (int unsigned e = 0; e < NumEng; e++) begin
-        if (hist_abort_i[e] && eng_ch_i[e] == ch_t'(c)) begin
-          hw_set.starved = 1'b1;
-        end
-        if (cal_result_i[e].valid && !cal_result_i[e].pass && cal_result_i[e].ch == ch_t'(c)) begin
-          hw_set.fail_sat |= cal_result_i[e].fail_sat;
-          hw_set.fail_span |= cal_result_i[e].fail_span;
-          hw_set.fail_total |= cal_result_i[e].fail_total;
-        end
-      end
-      hw_set.drift_fault = drift_fault_i[c];
-
-      sticky_d[c] = sticky_q[c];
-      if (wr_ok && sel == RegChStatus && addr_ch == ch_t'(c)) begin
-        sticky_d[c] = sticky_q[c] & ~sticky_t'(cmd[StickyLsb+:StickyW]);
-      end
-      sticky_d[c] = sticky_d[c] | hw_set;
     end
   end
 
@@ -573,116 +423,86 @@ module ctdc_regs
     end
   end
 
-  assign cnt_hi_d = (setup && !pwrite_i && sel == RegCntLo) ? cnt_i[CycW-1:ApbDataW] : cnt_hi_q;
+  assign cnt_hi_d = (access && !req_q.write && sel == RegCntLo) ? cnt_i[CycW-1:ApbDataW] : cnt_hi_q;
 
-  // LUT WINDOW
-  // A write that leaves part of the field unstrobed is done as a read and a merged write.
-  win_state_e win_state_d, win_state_q;
-  lut_window_req_t win_req_d, win_req_q;
-  logic win_rmw_d, win_rmw_q;
-  logic win_write_d, win_write_q;
-  word_t win_wdata_d, win_wdata_q;
-  word_t win_wmask_d, win_wmask_q;
-  word_t win_field_d, win_field_q;  // mask of the register field
+  // COUNTERS AND INTERRUPTS
+  reg_write_t reg_wr;
+  logic [IrqW-1:0] irq_status;
+  logic [ErrCntW-1:0] err_age;
+  logic [ErrCntW-1:0] err_pend;
+  logic [ErrCntW-1:0] cal_stray;
+  logic [ErrCntW-1:0] cal_excess;
+  logic [DropCntW-1:0] drop_events;
+  sticky_t [NumCh-1:0] sticky;
+  logic [NumCh-1:0] load_fail;
+
+  assign reg_wr.valid = wr_ok;
+  assign reg_wr.sel   = sel;
+  assign reg_wr.ch    = addr_ch;
+  assign reg_wr.data  = cmd;
+
+  ctdc_regs_irq #(
+      .NumCh (NumCh),
+      .NumEng(NumEng)
+  ) u_irq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wr_i            (reg_wr),
+      .irq_enable_i    (irq_enable_q),
+      .err_age_i       (err_age_i),
+      .err_pend_i      (err_pend_i),
+      .cal_stray_i     (cal_stray_i),
+      .hist_excess_i   (hist_excess_i),
+      .drop_events_i   (drop_events_i),
+      .hist_abort_i    (hist_abort_i),
+      .cal_result_i    (cal_result_i),
+      .eng_ch_i        (eng_ch_i),
+      .drift_fault_i   (drift_fault_i),
+      .swap_i          (swap_i),
+      .rebase_applied_i(rebase_applied_i),
+      .check_fail_i    (check_fail_i),
+      .irq_status_o    (irq_status),
+      .irq_o           (irq_o),
+      .err_age_o       (err_age),
+      .err_pend_o      (err_pend),
+      .cal_stray_o     (cal_stray),
+      .cal_excess_o    (cal_excess),
+      .drop_events_o   (drop_events),
+      .sticky_o        (sticky),
+      .load_fail_o     (load_fail)
+  );
+
+  // WINDOWS
   logic win_go;
   logic win_done;
-  word_t field_mask;
-  logic [StrbW-1:0] field_strb;
-  edge_sel_e edge_sel;
-  word_t win_read;
-  lut_word_t win_merged;
+  logic win_busy;
+  apb_word_t win_rdata;
 
-  always_comb begin
-    field_mask = word_t'({LutW{1'b1}});
-    field_strb = StrbW'(4'b0111);
-    edge_sel   = EdgeKLo;
-    case (sel)
-      RegEdgeKlo: begin
-        field_mask = word_t'({CodeW{1'b1}});
-        field_strb = StrbW'(4'b0011);
-      end
-      RegEdgeKhi: begin
-        field_mask = word_t'({CodeW{1'b1}});
-        field_strb = StrbW'(4'b0011);
-        edge_sel   = EdgeKHi;
-      end
-      RegEdgeLlo: edge_sel = EdgeLLo;
-      RegEdgeLhi: edge_sel = EdgeLHi;
-      RegEdgeStep: begin
-        field_mask = word_t'({StepW{1'b1}});
-        field_strb = StrbW'(4'b0011);
-        edge_sel   = EdgeStep;
-      end
-      default: ;
-    endcase
-  end
+  assign win_go = access && is_window && !error;
 
-  assign win_go = setup && is_window && !error;
-  assign win_read = word_t'(win_rdata_i) & win_field_q;
-  assign win_merged = lut_word_t'(((win_read & ~win_wmask_q) | (win_wdata_q & win_wmask_q))
-                                 & win_field_q);
-  assign win_done = win_state_q == WinAccess && win_ack_i && !win_rmw_q;
-
-  always_comb begin
-    win_state_d = win_state_q;
-    win_req_d   = win_req_q;
-    win_rmw_d   = win_rmw_q;
-    win_write_d = win_write_q;
-    win_wdata_d = win_wdata_q;
-    win_wmask_d = win_wmask_q;
-    win_field_d = win_field_q;
-    lut_index_d = lut_index_q;
-
-    if (wr_ok && sel == RegLutIndex) begin
-      lut_index_d = merged[CodeW-1:0];
-    end
-
-    case (win_state_q)
-      WinIdle: begin
-        if (win_go) begin
-          win_req_d.valid    = 1'b1;
-          win_req_d.write    = pwrite_i && (pstrb_i & field_strb) == field_strb;
-          win_req_d.is_edge  = sel != RegLutData;
-          win_req_d.edge_sel = edge_sel;
-          win_req_d.ch       = lut_sel_ch_q;
-          win_req_d.bank     = lut_sel_bank_q;
-          win_req_d.index    = lut_index_q;
-          win_req_d.wdata    = lut_word_t'(pwdata_i & field_mask);
-          win_rmw_d          = pwrite_i && (pstrb_i & field_strb) != field_strb;
-          win_write_d        = pwrite_i;
-          win_wdata_d        = pwdata_i;
-          win_wmask_d        = wmask;
-          win_field_d        = field_mask;
-          win_state_d        = WinAccess;
-        end
-      end
-
-      WinAccess: begin
-        if (win_ack_i) begin
-          win_req_d.valid = 1'b0;
-          if (win_rmw_q) begin
-            win_req_d.write = 1'b1;
-            win_req_d.wdata = win_merged;
-            win_rmw_d       = 1'b0;
-            win_state_d     = WinMerge;
-          end else begin
-            win_state_d = WinIdle;
-            if (!win_req_q.is_edge) begin
-              lut_index_d = lut_index_q + CodeW'(1);
-            end
-          end
-        end
-      end
-
-      WinMerge: begin
-        win_req_d.valid = 1'b1;
-        win_state_d     = WinAccess;
-      end
-
-      default: win_state_d = WinIdle;
-    endcase
-  end
-
+  ctdc_regs_win u_win (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .access_i      (access),
+      .write_i       (req_q.write),
+      .wdata_i       (req_q.wdata),
+      .strb_i        (req_q.strb),
+      .sel_i         (sel),
+      .go_i          (win_go),
+      .index_wr_i    (wr_ok && sel == RegLutIndex),
+      .vref_wr_i     (wr_ok && sel == RegEdgeVref),
+      .merged_i      (merged[VrefW-1:0]),
+      .lut_sel_ch_i  (lut_sel_ch_q),
+      .lut_sel_bank_i(lut_sel_bank_q),
+      .done_o        (win_done),
+      .rdata_o       (win_rdata),
+      .busy_o        (win_busy),
+      .lut_index_o   (lut_index),
+      .win_req_o     (win_req_o),
+      .win_ack_i     (win_ack_i),
+      .win_rdata_i   (win_rdata_i),
+      .vref_wr_o     (vref_wr_o)
+  );
 
   // SCHEDULER HOLD
   // The hold is decoded from the address alone and skips the access checks, because the
@@ -690,7 +510,7 @@ module ctdc_regs
   logic hold_lut;
   logic [NumCh-1:0] hold_load;
 
-  assign hold_lut = setup && word inside {
+  assign hold_lut = access && word inside {
       AddrLutData[ApbAddrW-1:2],
       AddrEdgeKlo[ApbAddrW-1:2],
       AddrEdgeKhi[ApbAddrW-1:2],
@@ -699,7 +519,7 @@ module ctdc_regs
       AddrEdgeStep[ApbAddrW-1:2],
       AddrEdgeVref[ApbAddrW-1:2]
   };
-  assign hold_load = (setup && pwrite_i && word == AddrShadowLoaded[ApbAddrW-1:2])
+  assign hold_load = (access && req_q.write && word == AddrShadowLoaded[ApbAddrW-1:2])
       ? cmd[NumCh-1:0] : '0;
 
   // COMMANDS
@@ -723,32 +543,23 @@ module ctdc_regs
         unload_o[c] = wr_ok && is_window;
         hold_o[c]   = hold_lut;
       end
-      if (win_state_q != WinIdle && win_req_q.ch == ch_t'(c)) begin
+      if (win_busy && win_req_o.ch == ch_t'(c)) begin
         hold_o[c] = 1'b1;
       end
     end
     hold_o = hold_o | hold_load;
   end
 
-  // V_REF WINDOW
-  always_comb begin
-    vref_wr_d = '0;
-    if (wr_ok && sel == RegEdgeVref) begin
-      vref_wr_d.valid = 1'b1;
-      vref_wr_d.ch    = lut_sel_ch_q;
-      vref_wr_d.bank  = lut_sel_bank_q;
-      vref_wr_d.wdata = merged[VrefW-1:0];
-    end
-  end
-
   // READ DATA
-  word_t rdata;
-  word_t [NumCh-1:0] ch_status;
+  apb_word_t rdata;
+  apb_word_t [NumCh-1:0] ch_status;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCh; c++) begin
-      ch_status[c] = word_t'({
-        sticky_q[c],
+      ch_status[c] = apb_word_t'({
+        load_fail[c],
+        check_busy_i[c],
+        sticky[c],
         no_ref_i[c],
         gain_ready_i[c],
         shadow_valid_i[c],
@@ -763,37 +574,37 @@ module ctdc_regs
     rdata = '0;
     case (sel)
       RegId:            rdata = BlockId;
-      RegConfig:        rdata = {8'(FifoDepth), 8'(Latency), 8'(NumEng), 8'(NumCh)};
-      RegCtrl:          rdata = word_t'(ctrl_q);
-      RegTrigEn:        rdata = word_t'(trig_en_q);
-      RegCalEn:         rdata = word_t'(cal_en_q);
-      RegHoldoff:       rdata = word_t'(holdoff_q);
-      RegCalM:          rdata = word_t'(cal_m_q);
-      RegCalTimeout:    rdata = word_t'(cal_timeout_q);
-      RegBinShift:      rdata = word_t'(bin_shift_q);
-      RegSpanMin:       rdata = word_t'(span_min_q);
-      RegSpanMax:       rdata = word_t'(span_max_q);
-      RegStatus:        rdata = word_t'({rebase_busy, init_done_i});
-      RegIrqStatus:     rdata = word_t'(irq_status_q);
-      RegIrqEnable:     rdata = word_t'(irq_enable_q);
-      RegErrAge:        rdata = word_t'(err_age_q);
-      RegErrPend:       rdata = word_t'(err_pend_q);
-      RegCalStray:      rdata = word_t'(cal_stray_q);
-      RegCalExcess:     rdata = word_t'(cal_excess_q);
-      RegDropEvents:    rdata = drop_events_q;
-      RegOffsetFrac:    rdata = word_t'(offset_frac_q);
+      RegConfig:        rdata = {8'(FifoDepth / 8), 8'(Latency), 8'(NumEng), 8'(NumCh)};
+      RegCtrl:          rdata = apb_word_t'(ctrl_q);
+      RegTrigEn:        rdata = apb_word_t'(trig_en_q);
+      RegCalEn:         rdata = apb_word_t'(cal_en_q);
+      RegHoldoff:       rdata = apb_word_t'(holdoff_q);
+      RegCalM:          rdata = apb_word_t'(cal_m_q);
+      RegCalTimeout:    rdata = apb_word_t'(cal_timeout_q);
+      RegBinShift:      rdata = apb_word_t'(bin_shift_q);
+      RegSpanMin:       rdata = apb_word_t'(span_min_q);
+      RegSpanMax:       rdata = apb_word_t'(span_max_q);
+      RegStatus:        rdata = apb_word_t'({rebase_busy, init_done_i});
+      RegIrqStatus:     rdata = apb_word_t'(irq_status);
+      RegIrqEnable:     rdata = apb_word_t'(irq_enable_q);
+      RegErrAge:        rdata = apb_word_t'(err_age);
+      RegErrPend:       rdata = apb_word_t'(err_pend);
+      RegCalStray:      rdata = apb_word_t'(cal_stray);
+      RegCalExcess:     rdata = apb_word_t'(cal_excess);
+      RegDropEvents:    rdata = drop_events;
+      RegOffsetFrac:    rdata = apb_word_t'(offset_frac_q);
       RegOffsetLo:      rdata = offset_lo_q;
-      RegOffsetHi:      rdata = word_t'(offset_hi_q);
+      RegOffsetHi:      rdata = apb_word_t'(offset_hi_q);
       RegCntLoadLo:     rdata = cnt_load_lo_q;
-      RegCntLoadHi:     rdata = word_t'(cnt_load_hi_q);
+      RegCntLoadHi:     rdata = apb_word_t'(cnt_load_hi_q);
       RegCntLo:         rdata = cnt_i[ApbDataW-1:0];
-      RegCntHi:         rdata = word_t'(cnt_hi_q);
-      RegActOffsetFrac: rdata = word_t'(act_offset_q[FracW-1:0]);
+      RegCntHi:         rdata = apb_word_t'(cnt_hi_q);
+      RegActOffsetFrac: rdata = apb_word_t'(act_offset_q[FracW-1:0]);
       RegActOffsetLo:   rdata = act_offset_q[FracW+:ApbDataW];
-      RegActOffsetHi:   rdata = word_t'(act_offset_q[TsW-1:FracW+ApbDataW]);
+      RegActOffsetHi:   rdata = apb_word_t'(act_offset_q[TsW-1:FracW+ApbDataW]);
       RegLutSel:        rdata = lut_sel_word;
-      RegLutIndex:      rdata = word_t'(lut_index_q);
-      RegEdgeVref:      rdata = word_t'(sel_vref);
+      RegLutIndex:      rdata = apb_word_t'(lut_index);
+      RegEdgeVref:      rdata = apb_word_t'(sel_vref);
       RegChStatus: begin
         for (int unsigned c = 0; c < NumCh; c++) begin
           if (addr_ch == ch_t'(c)) begin
@@ -804,7 +615,7 @@ module ctdc_regs
       RegChGain: begin
         for (int unsigned c = 0; c < NumCh; c++) begin
           if (addr_ch == ch_t'(c)) begin
-            rdata = word_t'(gain_i[c]);
+            rdata = apb_word_t'(gain_i[c]);
           end
         end
       end
@@ -815,22 +626,23 @@ module ctdc_regs
   // APB RESPONSE
   logic pready_d, pready_q;
   logic pslverr_d, pslverr_q;
-  word_t prdata_d, prdata_q;
+  apb_word_t prdata_d, prdata_q;
 
   always_comb begin
-    pready_d  = (setup && !win_go) || win_done;
-    pslverr_d = setup && error;
+    pready_d  = (access && !win_go) || win_done;
+    pslverr_d = access && error;
     prdata_d  = '0;
-    if (setup && !pwrite_i && !error && !win_go) begin
+    if (access && !req_q.write && !error && !win_go) begin
       prdata_d = rdata;
-    end else if (win_done && !win_write_q) begin
-      prdata_d = win_read;
+    end else if (win_done) begin
+      prdata_d = win_rdata;
     end
   end
 
   // FLOPS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      req_q           <= '0;
       ctrl_q          <= 2'b11;
       trig_en_q       <= '0;
       cal_en_q        <= '0;
@@ -840,14 +652,7 @@ module ctdc_regs
       bin_shift_q     <= BinShiftW'(6);
       span_min_q      <= SpanW'(400);
       span_max_q      <= SpanW'(720);
-      irq_status_q    <= '0;
       irq_enable_q    <= '0;
-      irq_q           <= 1'b0;
-      err_age_q       <= '0;
-      err_pend_q      <= '0;
-      cal_stray_q     <= '0;
-      cal_excess_q    <= '0;
-      drop_events_q   <= '0;
       offset_frac_q   <= '0;
       offset_lo_q     <= '0;
       offset_hi_q     <= '0;
@@ -858,21 +663,12 @@ module ctdc_regs
       rebase_req_q    <= '0;
       lut_sel_ch_q    <= '0;
       lut_sel_bank_q  <= 1'b0;
-      lut_index_q     <= '0;
-      sticky_q        <= '0;
       shadow_loaded_q <= '0;
-      vref_wr_q       <= '0;
-      win_state_q     <= WinIdle;
-      win_req_q       <= '0;
-      win_rmw_q       <= 1'b0;
-      win_write_q     <= 1'b0;
-      win_wdata_q     <= '0;
-      win_wmask_q     <= '0;
-      win_field_q     <= '0;
       pready_q        <= 1'b0;
       pslverr_q       <= 1'b0;
       prdata_q        <= '0;
     end else begin
+      req_q           <= req_d;
       ctrl_q          <= ctrl_d;
       trig_en_q       <= trig_en_d;
       cal_en_q        <= cal_en_d;
@@ -882,14 +678,7 @@ module ctdc_regs
       bin_shift_q     <= bin_shift_d;
       span_min_q      <= span_min_d;
       span_max_q      <= span_max_d;
-      irq_status_q    <= irq_status_d;
       irq_enable_q    <= irq_enable_d;
-      irq_q           <= |(irq_status_q & irq_enable_q);
-      err_age_q       <= err_age_d;
-      err_pend_q      <= err_pend_d;
-      cal_stray_q     <= cal_stray_d;
-      cal_excess_q    <= cal_excess_d;
-      drop_events_q   <= drop_events_d;
       offset_frac_q   <= offset_frac_d;
       offset_lo_q     <= offset_lo_d;
       offset_hi_q     <= offset_hi_d;
@@ -900,17 +689,7 @@ module ctdc_regs
       rebase_req_q    <= rebase_req_d;
       lut_sel_ch_q    <= lut_sel_ch_d;
       lut_sel_bank_q  <= lut_sel_bank_d;
-      lut_index_q     <= lut_index_d;
-      sticky_q        <= sticky_d;
       shadow_loaded_q <= load_cmd_o;
-      vref_wr_q       <= vref_wr_d;
-      win_state_q     <= win_state_d;
-      win_req_q       <= win_req_d;
-      win_rmw_q       <= win_rmw_d;
-      win_write_q     <= win_write_d;
-      win_wdata_q     <= win_wdata_d;
-      win_wmask_q     <= win_wmask_d;
-      win_field_q     <= win_field_d;
       pready_q        <= pready_d;
       pslverr_q       <= pslverr_d;
       prdata_q        <= prdata_d;
@@ -921,7 +700,6 @@ module ctdc_regs
   assign prdata_o        = prdata_q;
   assign pready_o        = pready_q;
   assign pslverr_o       = pslverr_q;
-  assign irq_o           = irq_q;
   assign trig_en_o       = trig_en_q;
   assign cal_en_o        = cal_en_q;
   assign holdoff_o       = holdoff_q;
@@ -933,8 +711,6 @@ module ctdc_regs
   assign span_min_o      = span_min_q;
   assign span_max_o      = span_max_q;
   assign shadow_loaded_o = shadow_loaded_q;
-  assign win_req_o       = win_req_q;
-  assign vref_wr_o       = vref_wr_q;
   assign rebase_req_o    = rebase_req_q;
 
   // ASSERTIONS
@@ -943,37 +719,29 @@ module ctdc_regs
   always_comb begin
     win_bank_active = 1'b0;
     for (int unsigned c = 0; c < NumCh; c++) begin
-      if (win_req_q.ch == ch_t'(c)) begin
-        win_bank_active = win_req_q.bank == active_bank_i[c];
+      if (win_req_o.ch == ch_t'(c)) begin
+        win_bank_active = win_req_o.bank == active_bank_i[c];
       end
     end
   end
 
   `CTDC_ASSERT(a_ready_in_access, pready_o |-> psel_i && penable_i)
   `CTDC_ASSERT(a_slverr_with_ready, pslverr_o |-> pready_o)
-  `CTDC_ASSERT(a_setup_then_access, setup |=> psel_i && penable_i)
+  `CTDC_ASSERT(a_setup_then_access, psel_i && !penable_i |=> psel_i && penable_i)
   `CTDC_ASSERT(a_access_held, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
                               ({pwrite_i, paddr_i, pwdata_i, pstrb_i}))
-  `CTDC_ASSERT(a_no_setup_in_window, setup |-> win_state_q == WinIdle)
+  `CTDC_ASSERT(a_access_in_access_phase, access |-> psel_i && penable_i && !pready_o)
+  `CTDC_ASSERT(a_one_wait_state, access && !win_go |=> pready_o)
+  `CTDC_ASSERT(a_ready_once, pready_o |=> !pready_o)
   `CTDC_ASSERT(a_load_held, (load_cmd_o & ~hold_o) == '0)
-  `CTDC_ASSERT(a_lut_held, hold_lut == (setup && is_lut))
-  `CTDC_ASSERT(a_win_held, win_req_q.valid && !win_ack_i |=> win_req_q.valid && $stable(win_req_q))
-  `CTDC_ASSERT(a_win_ack_expected, win_ack_i |-> win_req_q.valid)
-  `CTDC_ASSERT(a_win_write_shadow, win_req_q.valid && win_req_q.write |-> !win_bank_active)
+  `CTDC_ASSERT(a_lut_held, hold_lut == (access && is_lut))
+  `CTDC_ASSERT(a_load_not_checking, (load_cmd_o & check_busy_i) == '0)
+  `CTDC_ASSERT(a_win_write_shadow, win_req_o.valid && win_req_o.write |-> !win_bank_active)
   `CTDC_ASSERT(a_rebase_held, rebase_req_q.valid && !rebase_applied_i |=> $stable(rebase_req_q))
   `CTDC_ASSERT(a_rebase_expected, rebase_applied_i |-> rebase_req_q.valid)
-  `CTDC_ASSERT(a_irq_set_wins, irq_set != '0 |=> (irq_status_q & $past(irq_set)) == $past(irq_set))
   `CTDC_ASSERT(a_holdoff_floor, holdoff_q >= HoldoffW'(HoldoffMin))
   `CTDC_ASSERT(a_cal_m_range, cal_m_q >= MW'(MMin) && cal_m_q <= MW'(MMax))
   `CTDC_ASSERT(a_timeout_nonzero, cal_timeout_q != '0)
-  `CTDC_ASSERT_KNOWN(a_apb_known, {pready_o, pslverr_o, irq_o})
-  `CTDC_ASSERT_KNOWN(a_win_known, win_req_q.valid)
-  `CTDC_COVER(c_window_rmw, win_state_q == WinMerge)
-  `CTDC_COVER(c_irq_set_and_clear,
-              wr_ok && sel == RegIrqStatus && (cmd[NumIrq-1:0] & irq_set) != '0)
-
-  for (genvar c = 0; c < NumCh; c++) begin : gen_sticky
-    `CTDC_ASSERT(a_sticky_set_wins, drift_fault_i[c] |=> sticky_q[c].drift_fault)
-  end
+  `CTDC_ASSERT_KNOWN(a_apb_known, {pready_o, pslverr_o})
 
 endmodule

@@ -17,6 +17,8 @@ module ctdc_sched
     input  logic       [NumCh-1:0] swap_cmd_i,      // SWAP accepted
     input  logic       [NumCh-1:0] cal_quiet_i,
     input  logic       [NumCh-1:0] shadow_valid_i,
+    input  logic       [NumCh-1:0] check_busy_i,    // loaded-table check runs
+    input  logic       [NumCh-1:0] check_fail_i,
     input  logic       [NumCh-1:0] gain_ready_i,
     input  logic       [NumCh-1:0] swap_i,
     input  logic                   hist_idle_i,
@@ -48,6 +50,8 @@ module ctdc_sched
   logic visited_d, visited_q;  // a slot has been picked since reset
   logic recover_d, recover_q;  // banks clearing after an abort
   logic [EngCh-1:0] ready_d, ready_q;
+  logic [EngCh-1:0] loading_d, loading_q;  // SHADOW_LOADED taken, check not yet ended
+  logic [EngCh-1:0] load_q;  // first cycle of loading, before the check shows busy
   logic eng_start_d, eng_start_q;
   logic [EngCh-1:0] cal_start_d, cal_start_q;
   logic [EngCh-1:0] swap_req_d, swap_req_q;
@@ -62,17 +66,23 @@ module ctdc_sched
   logic [EngCh-1:0] slot_quiet;
   logic [EngCh-1:0] slot_table_ok;
   logic [EngCh-1:0] slot_swap;
+  logic [EngCh-1:0] slot_shadow_valid;
+  logic [EngCh-1:0] slot_checking;
+  logic [EngCh-1:0] slot_check_fail;
 
   always_comb begin
     for (int unsigned j = 0; j < EngCh; j++) begin
-      slot_cal_en[j]   = cal_en_i[Engine+j*NumEng];
-      slot_hold[j]     = hold_i[Engine+j*NumEng];
-      slot_load[j]     = load_i[Engine+j*NumEng];
-      slot_unload[j]   = unload_i[Engine+j*NumEng];
-      slot_swap_cmd[j] = swap_cmd_i[Engine+j*NumEng];
-      slot_quiet[j]    = cal_quiet_i[Engine+j*NumEng];
-      slot_table_ok[j] = shadow_valid_i[Engine+j*NumEng] && gain_ready_i[Engine+j*NumEng];
-      slot_swap[j]     = swap_i[Engine+j*NumEng];
+      slot_cal_en[j]       = cal_en_i[Engine+j*NumEng];
+      slot_hold[j]         = hold_i[Engine+j*NumEng];
+      slot_load[j]         = load_i[Engine+j*NumEng];
+      slot_unload[j]       = unload_i[Engine+j*NumEng];
+      slot_swap_cmd[j]     = swap_cmd_i[Engine+j*NumEng];
+      slot_quiet[j]        = cal_quiet_i[Engine+j*NumEng];
+      slot_table_ok[j]     = shadow_valid_i[Engine+j*NumEng] && gain_ready_i[Engine+j*NumEng];
+      slot_swap[j]         = swap_i[Engine+j*NumEng];
+      slot_shadow_valid[j] = shadow_valid_i[Engine+j*NumEng];
+      slot_checking[j]     = check_busy_i[Engine+j*NumEng];
+      slot_check_fail[j]   = check_fail_i[Engine+j*NumEng];
     end
   end
 
@@ -86,7 +96,8 @@ module ctdc_sched
 
   always_comb begin
     for (int unsigned j = 0; j < EngCh; j++) begin
-      eligible[j]       = slot_cal_en[j] && !ready_q[j] && !slot_hold[j];
+      eligible[j]       = slot_cal_en[j] && !ready_q[j] && !loading_q[j] && !slot_checking[j]
+          && !slot_hold[j];
       eligible_above[j] = eligible[j] && (slot_t'(j) > slot_q || !visited_q);
     end
 
@@ -172,14 +183,26 @@ module ctdc_sched
   end
 
   // READY CHANNELS
+  // A loaded table becomes Ready when its check has ended with the shadow valid. A failed check
+  // leaves the channel Idle, so it is calibrated again.
   always_comb begin
     for (int unsigned j = 0; j < EngCh; j++) begin
-      ready_d[j] = ready_q[j];
+      ready_d[j]   = ready_q[j];
+      loading_d[j] = loading_q[j];
+      if (loading_q[j] && !load_q[j] && !slot_checking[j] && slot_shadow_valid[j]) begin
+        ready_d[j]   = 1'b1;
+        loading_d[j] = 1'b0;
+      end
+      if (slot_check_fail[j]) begin
+        loading_d[j] = 1'b0;
+      end
       if (slot_swap[j] || slot_unload[j]) begin
-        ready_d[j] = 1'b0;
+        ready_d[j]   = 1'b0;
+        loading_d[j] = 1'b0;
       end
       if (slot_load[j]) begin
-        ready_d[j] = 1'b1;
+        ready_d[j]   = 1'b0;
+        loading_d[j] = 1'b1;
       end
     end
     if (state_q == CalSettle && !sel_swap && table_ok && !auto_swap_i) begin
@@ -194,6 +217,8 @@ module ctdc_sched
       visited_q   <= 1'b0;
       recover_q   <= 1'b0;
       ready_q     <= '0;
+      loading_q   <= '0;
+      load_q      <= '0;
       eng_start_q <= 1'b0;
       cal_start_q <= '0;
       swap_req_q  <= '0;
@@ -203,6 +228,8 @@ module ctdc_sched
       visited_q   <= visited_d;
       recover_q   <= recover_d;
       ready_q     <= ready_d;
+      loading_q   <= loading_d;
+      load_q      <= slot_load;
       eng_start_q <= eng_start_d;
       cal_start_q <= cal_start_d;
       swap_req_q  <= swap_req_d;
@@ -249,11 +276,13 @@ module ctdc_sched
   `CTDC_ASSERT(a_start_drained, eng_start_q |-> $past(drained))
   `CTDC_ASSERT(a_channel_held, state_q != CalIdle |=> $stable(slot_q))
   `CTDC_ASSERT(a_ready_not_busy, state_q != CalIdle |-> !ready_q[slot_q])
+  `CTDC_ASSERT(a_not_loading, state_q != CalIdle |-> !loading_q[slot_q] && !slot_checking[slot_q])
   `CTDC_ASSERT(a_result_channel, result_valid_i |-> result_ch_i == eng_ch_o)
   `CTDC_ASSERT(a_result_in_scan, result_valid_i |-> state_q == CalScan)
   `CTDC_ASSERT(a_hist_busy_after_abort, hist_abort_i |=> !hist_idle_i)
   `CTDC_ASSERT_KNOWN(a_outputs_known, {state_q, slot_q, eng_start_q, cal_start_q, swap_req_q})
   `CTDC_COVER(c_auto_swap, state_q == CalSettle && swap_req_q[slot_q])
   `CTDC_COVER(c_abort, state_q == CalCollect && hist_abort_i)
+  `CTDC_COVER(c_loaded_ready, (loading_q & ready_d) != '0)
 
 endmodule

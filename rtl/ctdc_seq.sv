@@ -47,6 +47,8 @@ module ctdc_seq
     input  logic            [     NumCh-1:0]           active_bank_i,
     input  ver_t            [     NumCh-1:0]           version_i,
     input  logic            [     NumCh-1:0]           shadow_valid_i,
+    input  logic            [     NumCh-1:0]           check_busy_i,
+    input  logic            [     NumCh-1:0]           check_fail_i,
     output lut_window_req_t                            win_req_o,
     input  logic                                       win_ack_i,
     input  lut_word_t                                  win_rdata_i,
@@ -115,6 +117,8 @@ module ctdc_seq
       .active_bank_i   (active_bank_i),
       .version_i       (version_i),
       .shadow_valid_i  (shadow_valid_i),
+      .check_busy_i    (check_busy_i),
+      .check_fail_i    (check_fail_i),
       .gain_ready_i    (gain_ready_i),
       .no_ref_i        (no_ref_i),
       .drift_fault_i   (drift_fault_i),
@@ -183,6 +187,8 @@ module ctdc_seq
         .swap_cmd_i    (swap_cmd),
         .cal_quiet_i   (cal_quiet),
         .shadow_valid_i(shadow_valid_i),
+        .check_busy_i  (check_busy_i),
+        .check_fail_i  (check_fail_i),
         .gain_ready_i  (gain_ready_i),
         .swap_i        (swap_i),
         .hist_idle_i   (hist_idle_i[e]),
@@ -209,6 +215,7 @@ module ctdc_seq
   // ASSERTIONS
   `CTDC_ASSERT(a_arms_exclusive, (trig_arm_o & cal_arm_o) == '0)
   `CTDC_ASSERT(a_swap_needs_table, (swap_req_o & ~(shadow_valid_i & gain_ready_i)) == '0)
+  `CTDC_ASSERT(a_no_start_checking, (cal_start_o & check_busy_i) == '0)
   `CTDC_ASSERT(a_start_pairs, $countones(cal_start_o) == $countones(eng_start_o))
   `CTDC_ASSERT_KNOWN(a_outputs_known, {trig_arm_o, cal_arm_o, eng_start_o, cal_start_o, swap_req_o,
                                        shadow_loaded_o, win_req_o.valid, vref_wr_o.valid,
