@@ -536,8 +536,7 @@ register had in cycle n + 1. In particular:
 * A write to an RC counter leaves it holding the increments of cycle n + 1
   only.
 * A W1C write of a bit in IRQ_STATUS or CH_STATUS and a hardware set of that
-  bit in cycle n + 1 leave the bit set. A set in cycle n + 2 or later is
-  never lost.
+  bit in cycle n + 1 leave the bit set.
 * Refusals are decided on the state of cycle n + 1 (CAL_STATE, CHECK_BUSY,
   SHADOW_VALID, GAIN_READY, REBASE_BUSY, INIT_DONE, LUT_SEL).
 
