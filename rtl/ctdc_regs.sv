@@ -83,55 +83,6 @@ module ctdc_regs
   localparam int unsigned CmdW = 2;  // REBASE command bits
   localparam int unsigned CycHiW = CycW - ApbDataW;  // high half of counter and offset
 
-  // ADDRESS MAP
-  localparam logic [ApbAddrW-1:0] AddrId = 'h000;
-  localparam logic [ApbAddrW-1:0] AddrConfig = 'h004;
-  localparam logic [ApbAddrW-1:0] AddrCtrl = 'h008;
-  localparam logic [ApbAddrW-1:0] AddrTrigEn = 'h00C;
-  localparam logic [ApbAddrW-1:0] AddrCalEn = 'h010;
-  localparam logic [ApbAddrW-1:0] AddrHoldoff = 'h014;
-  localparam logic [ApbAddrW-1:0] AddrCalM = 'h018;
-  localparam logic [ApbAddrW-1:0] AddrCalTimeout = 'h01C;
-  localparam logic [ApbAddrW-1:0] AddrBinShift = 'h020;
-  localparam logic [ApbAddrW-1:0] AddrSpanMin = 'h024;
-  localparam logic [ApbAddrW-1:0] AddrSpanMax = 'h028;
-  localparam logic [ApbAddrW-1:0] AddrStatus = 'h02C;
-  localparam logic [ApbAddrW-1:0] AddrIrqStatus = 'h030;
-  localparam logic [ApbAddrW-1:0] AddrIrqEnable = 'h034;
-  localparam logic [ApbAddrW-1:0] AddrErrAge = 'h038;
-  localparam logic [ApbAddrW-1:0] AddrErrPend = 'h03C;
-  localparam logic [ApbAddrW-1:0] AddrCalStray = 'h040;
-  localparam logic [ApbAddrW-1:0] AddrCalExcess = 'h044;
-  localparam logic [ApbAddrW-1:0] AddrDropEvents = 'h048;
-  localparam logic [ApbAddrW-1:0] AddrOffsetFrac = 'h050;
-  localparam logic [ApbAddrW-1:0] AddrOffsetLo = 'h054;
-  localparam logic [ApbAddrW-1:0] AddrOffsetHi = 'h058;
-  localparam logic [ApbAddrW-1:0] AddrCntLoadLo = 'h05C;
-  localparam logic [ApbAddrW-1:0] AddrCntLoadHi = 'h060;
-  localparam logic [ApbAddrW-1:0] AddrRebase = 'h064;
-  localparam logic [ApbAddrW-1:0] AddrCntLo = 'h068;
-  localparam logic [ApbAddrW-1:0] AddrCntHi = 'h06C;
-  localparam logic [ApbAddrW-1:0] AddrActOffsetFrac = 'h070;
-  localparam logic [ApbAddrW-1:0] AddrActOffsetLo = 'h074;
-  localparam logic [ApbAddrW-1:0] AddrActOffsetHi = 'h078;
-  localparam logic [ApbAddrW-1:0] AddrSwap = 'h080;
-  localparam logic [ApbAddrW-1:0] AddrShadowLoaded = 'h084;
-  localparam logic [ApbAddrW-1:0] AddrLutSel = 'h0C0;
-  localparam logic [ApbAddrW-1:0] AddrLutIndex = 'h0C4;
-  localparam logic [ApbAddrW-1:0] AddrLutData = 'h0C8;
-  localparam logic [ApbAddrW-1:0] AddrEdgeKlo = 'h0D0;
-  localparam logic [ApbAddrW-1:0] AddrEdgeKhi = 'h0D4;
-  localparam logic [ApbAddrW-1:0] AddrEdgeLlo = 'h0D8;
-  localparam logic [ApbAddrW-1:0] AddrEdgeLhi = 'h0DC;
-  localparam logic [ApbAddrW-1:0] AddrEdgeStep = 'h0E0;
-  localparam logic [ApbAddrW-1:0] AddrEdgeVref = 'h0E4;
-  localparam logic [ApbAddrW-1:0] AddrChBase = 'h100;  // 0x10 per channel
-  localparam int unsigned ChStride = 4;  // log2 of the channel block size
-
-  // Channel block words.
-  localparam logic [1:0] ChWordStatus = 2'd0;
-  localparam logic [1:0] ChWordGain = 2'd1;
-
   // Bits of LUT_SEL.
   localparam int unsigned LutSelBankBit = 8;
 
@@ -168,65 +119,7 @@ module ctdc_regs
     end
   end
   assign cmd = req_q.wdata & wmask;
-
-  always_comb begin
-    sel = RegNone;
-    case (word)
-      AddrId[ApbAddrW-1:2]:            sel = RegId;
-      AddrConfig[ApbAddrW-1:2]:        sel = RegConfig;
-      AddrCtrl[ApbAddrW-1:2]:          sel = RegCtrl;
-      AddrTrigEn[ApbAddrW-1:2]:        sel = RegTrigEn;
-      AddrCalEn[ApbAddrW-1:2]:         sel = RegCalEn;
-      AddrHoldoff[ApbAddrW-1:2]:       sel = RegHoldoff;
-      AddrCalM[ApbAddrW-1:2]:          sel = RegCalM;
-      AddrCalTimeout[ApbAddrW-1:2]:    sel = RegCalTimeout;
-      AddrBinShift[ApbAddrW-1:2]:      sel = RegBinShift;
-      AddrSpanMin[ApbAddrW-1:2]:       sel = RegSpanMin;
-      AddrSpanMax[ApbAddrW-1:2]:       sel = RegSpanMax;
-      AddrStatus[ApbAddrW-1:2]:        sel = RegStatus;
-      AddrIrqStatus[ApbAddrW-1:2]:     sel = RegIrqStatus;
-      AddrIrqEnable[ApbAddrW-1:2]:     sel = RegIrqEnable;
-      AddrErrAge[ApbAddrW-1:2]:        sel = RegErrAge;
-      AddrErrPend[ApbAddrW-1:2]:       sel = RegErrPend;
-      AddrCalStray[ApbAddrW-1:2]:      sel = RegCalStray;
-      AddrCalExcess[ApbAddrW-1:2]:     sel = RegCalExcess;
-      AddrDropEvents[ApbAddrW-1:2]:    sel = RegDropEvents;
-      AddrOffsetFrac[ApbAddrW-1:2]:    sel = RegOffsetFrac;
-      AddrOffsetLo[ApbAddrW-1:2]:      sel = RegOffsetLo;
-      AddrOffsetHi[ApbAddrW-1:2]:      sel = RegOffsetHi;
-      AddrCntLoadLo[ApbAddrW-1:2]:     sel = RegCntLoadLo;
-      AddrCntLoadHi[ApbAddrW-1:2]:     sel = RegCntLoadHi;
-      AddrRebase[ApbAddrW-1:2]:        sel = RegRebase;
-      AddrCntLo[ApbAddrW-1:2]:         sel = RegCntLo;
-      AddrCntHi[ApbAddrW-1:2]:         sel = RegCntHi;
-      AddrActOffsetFrac[ApbAddrW-1:2]: sel = RegActOffsetFrac;
-      AddrActOffsetLo[ApbAddrW-1:2]:   sel = RegActOffsetLo;
-      AddrActOffsetHi[ApbAddrW-1:2]:   sel = RegActOffsetHi;
-      AddrSwap[ApbAddrW-1:2]:          sel = RegSwap;
-      AddrShadowLoaded[ApbAddrW-1:2]:  sel = RegShadowLoaded;
-      AddrLutSel[ApbAddrW-1:2]:        sel = RegLutSel;
-      AddrLutIndex[ApbAddrW-1:2]:      sel = RegLutIndex;
-      AddrLutData[ApbAddrW-1:2]:       sel = RegLutData;
-      AddrEdgeKlo[ApbAddrW-1:2]:       sel = RegEdgeKlo;
-      AddrEdgeKhi[ApbAddrW-1:2]:       sel = RegEdgeKhi;
-      AddrEdgeLlo[ApbAddrW-1:2]:       sel = RegEdgeLlo;
-      AddrEdgeLhi[ApbAddrW-1:2]:       sel = RegEdgeLhi;
-      AddrEdgeStep[ApbAddrW-1:2]:      sel = RegEdgeStep;
-      AddrEdgeVref[ApbAddrW-1:2]:      sel = RegEdgeVref;
-      default:                         sel = RegNone;
-    endcase
-
-
-    // Channel blocks of channels the build lacks stay unmapped.
-    if (req_q.addr[ApbAddrW-1:ChStride+ChW] == AddrChBase[ApbAddrW-1:ChStride+ChW]
-        && 32'(addr_ch) < NumCh) begin
-      if (req_q.addr[ChStride-1:2] == ChWordStatus) begin
-        sel = RegChStatus;
-      end else if (req_q.addr[ChStride-1:2] == ChWordGain) begin
-        sel = RegChGain;
-      end
-    end
-  end
+  assign sel = reg_decode(word, NumCh);
 
   // REGISTERS
   logic [1:0] ctrl_d, ctrl_q;  // {AUTO_SWAP, DRIFT_EN}
