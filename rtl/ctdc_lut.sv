@@ -24,6 +24,8 @@ module ctdc_lut
     output logic            [ NumCh-1:0] active_bank_o,
     output ver_t            [ NumCh-1:0] version_o,
     output logic            [ NumCh-1:0] shadow_valid_o,
+    output logic            [ NumCh-1:0] check_busy_o,
+    output logic            [ NumCh-1:0] check_fail_o,
     input  lut_window_req_t              win_req_i,
     output logic                         win_ack_o,
     output lut_word_t                    win_rdata_o
@@ -168,6 +170,8 @@ module ctdc_lut
         .active_bank_o  (active_bank_o[c]),
         .version_o      (version_o[c]),
         .shadow_valid_o (shadow_valid_o[c]),
+        .check_busy_o   (check_busy_o[c]),
+        .check_fail_o   (check_fail_o[c]),
         .win_req_i      (win_req_i),
         .win_sel_i      (win_sel[c]),
         .win_issue_o    (win_issue[c]),
@@ -181,6 +185,7 @@ module ctdc_lut
 
   `CTDC_ASSERT(InitDoneStays, init_done_q |=> init_done_q)
   `CTDC_ASSERT(WindowAfterInit, win_req_i.valid |-> init_done_q)
+  `CTDC_ASSERT(CheckAfterInit, |shadow_loaded_i |-> init_done_q)
   `CTDC_ASSERT(WindowHeldUntilAck, win_req_i.valid && !win_ack_o |=> $stable(win_req_i))
   `CTDC_ASSERT(AckHasRequest, win_ack_o |-> win_req_i.valid)
   `CTDC_ASSERT(WindowChannelExists, win_req_i.valid |-> 32'(win_req_i.ch) < NumCh)

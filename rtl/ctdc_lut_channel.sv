@@ -1,6 +1,7 @@
 // Table banks, edge registers, lookup pipeline and swap of one channel.
 module ctdc_lut_channel
   import ctdc_pkg::*;
+  import ctdc_lut_pkg::*;
 #(
     parameter int unsigned Channel   = 0,
     parameter lut_edge_t   Bank0Edge = '0  // edge registers of bank 0 after reset
@@ -29,6 +30,8 @@ module ctdc_lut_channel
     output logic            active_bank_o,
     output ver_t            version_o,
     output logic            shadow_valid_o,
+    output logic            check_busy_o,
+    output logic            check_fail_o,
     // The parent decodes valid and ch into win_sel_i.
     // verilator lint_off UNUSEDSIGNAL
     input  lut_window_req_t win_req_i,
@@ -56,6 +59,9 @@ module ctdc_lut_channel
   logic                     win_busy;
   logic                     win_write;
   lut_word_t [NumBanks-1:0] ram_rdata;
+  logic                     check_read;
+  code_t                    check_addr;
+  logic                     check_pass;
 
   assign shadow_bank = ~bank_q;
   assign lookup_read = lookup_i.valid & ~lookup_i.ovf;
@@ -76,6 +82,7 @@ module ctdc_lut_channel
     logic      use_lookup;
     logic      use_eng;
     logic      use_win;
+    logic      use_check;
     logic      ram_req;
     logic      ram_we;
     code_t     ram_addr;
@@ -85,9 +92,10 @@ module ctdc_lut_channel
     assign use_lookup = lookup_read & (bank_q == Bank);
     assign use_eng    = eng_we_i & (shadow_bank == Bank);
     assign use_win    = win_issue_o & ~win_req_i.is_edge & (win_req_i.bank == Bank);
+    assign use_check  = check_read & (shadow_bank == Bank);
 
     always_comb begin
-      ram_req   = use_fill | use_lookup | use_eng | use_win;
+      ram_req   = use_fill | use_lookup | use_eng | use_win | use_check;
       ram_we    = 1'b0;
       ram_addr  = win_req_i.index;
       ram_wdata = win_req_i.wdata;
@@ -103,6 +111,8 @@ module ctdc_lut_channel
         ram_wdata = eng_data_i;
       end else if (use_win) begin
         ram_we = win_req_i.write;
+      end else if (use_check) begin
+        ram_addr = check_addr;
       end
     end
 
@@ -118,7 +128,7 @@ module ctdc_lut_channel
         .rdata_o(ram_rdata[b])
     );
 
-    `CTDC_ASSERT(OneAccessPerCycle, $onehot0({use_fill, use_lookup, use_eng, use_win}))
+    `CTDC_ASSERT(OneAccessPerCycle, $onehot0({use_fill, use_lookup, use_eng, use_win, use_check}))
   end
 
   // SWAP AND SHADOW VALIDITY
@@ -126,10 +136,10 @@ module ctdc_lut_channel
 
   always_comb begin
     shadow_valid_d = shadow_valid_q;
-    if ((cal_load_i & cal_pass_i) | shadow_loaded_i) begin
+    if ((cal_load_i & cal_pass_i) | check_pass) begin
       shadow_valid_d = 1'b1;
     end
-    if (cal_start_i | swap_o | win_write) begin
+    if (cal_start_i | swap_o | win_write | shadow_loaded_i) begin
       shadow_valid_d = 1'b0;
     end
   end
@@ -168,15 +178,32 @@ module ctdc_lut_channel
     end
   end
 
-  // Bank 1 holds no table after reset, so its edges start at zero.
+  // Bank 1 holds no table after reset, so its edges start with an empty span.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       edge_q[0] <= Bank0Edge;
-      edge_q[1] <= '0;
+      edge_q[1] <= EmptyEdge;
     end else begin
       edge_q <= edge_d;
     end
   end
+
+  // CHECK OF A LOADED TABLE
+  // The check has the shadow RAM to itself, because the sequencer refuses window accesses to that
+  // bank and does not calibrate the channel while it runs. No swap can happen either, because the
+  // command clears the shadow validity.
+  ctdc_lut_check u_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(shadow_loaded_i),
+      .edge_i (edge_q[shadow_bank]),
+      .read_o (check_read),
+      .addr_o (check_addr),
+      .rdata_i(ram_rdata[shadow_bank]),
+      .busy_o (check_busy_o),
+      .pass_o (check_pass),
+      .fail_o (check_fail_o)
+  );
 
   // WINDOW READ DATA
   // The request is held until its ack, so its fields still select the data a cycle after issue.
@@ -344,9 +371,22 @@ module ctdc_lut_channel
   `CTDC_ASSERT(WindowWriteShadow, win_write |-> win_req_i.bank == shadow_bank && !swap_o)
   `CTDC_ASSERT(EdgeLoadNotOnSwap, cal_load_i |-> !swap_o)
 
+  // From the command to the end of its check the shadow bank belongs to the check.
+  logic check_owns_shadow;
+
+  assign check_owns_shadow = shadow_loaded_i | check_busy_o;
+
+  `CTDC_ASSERT(CheckAfterFill, shadow_loaded_i |-> !fill_i)
+  `CTDC_ASSERT(CheckNoEngine, check_owns_shadow |-> !eng_we_i && !cal_load_i && !cal_start_i)
+  `CTDC_ASSERT(CheckNoSwap, check_owns_shadow |-> !swap_o)
+  `CTDC_ASSERT(CheckNoShadowWindow,
+               check_owns_shadow && win_sel_i |-> win_req_i.bank == bank_q)
+  `CTDC_ASSERT(CheckShadowInvalid, check_busy_o |-> !shadow_valid_q)
+
   `CTDC_COVER(SwapWithLookup, swap_o && lookup_i.valid)
   `CTDC_COVER(SwapWithLookupInFlight, swap_o && read_valid_q)
   `CTDC_COVER(ActiveReadHeldByLookup, win_active_read && !win_issue_o)
+  `CTDC_COVER(ActiveReadDuringCheck, win_active_read && win_issue_o && check_busy_o)
   `CTDC_COVER(LookupBelow, lookup_read && below)
   `CTDC_COVER(LookupAbove, lookup_read && above)
   `CTDC_COVER(ClampLow, mul_valid_q && !mul_ovf_q && mul_below_q && sum[SumW-1])
