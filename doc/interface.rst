@@ -366,15 +366,28 @@ passes when all of these hold:
   without a step down
 * L[k_hi] <= L_hi + w, so the extension above the span does the same
 
-The sums are taken without wrap. A command accepted in cycle T sets
-``CH_STATUS.CHECK_BUSY`` from cycle T + 1, and the check ends no later than
-cycle T + 2,060. A table that passes sets ``SHADOW_VALID`` when the check ends.
-A table that fails leaves ``SHADOW_VALID`` clear, sets the sticky
-``CH_STATUS.LOAD_FAIL`` and raises the LOAD_FAIL interrupt, and a SWAP of the
-channel is then refused as for any invalid shadow. While its check runs a
-channel is not selected for calibration, and LUT_DATA or EDGE accesses to its
-shadow bank and a further SHADOW_LOADED command for it are refused. Its active
-bank stays readable through the window. A reset discards a check in progress.
+The sums are taken without wrap. Every channel has its own check, so a command
+may name several channels.
+
+A command that takes effect in cycle T clears ``SHADOW_VALID`` and
+``GAIN_READY`` of the channel in that cycle and returns a Ready channel to
+Idle, so a table that was already valid is checked again and cannot be swapped
+while the check runs. ``CH_STATUS.CHECK_BUSY`` is set from cycle T + 1, and
+``CAL_STATE`` reads Idle while it is set. With n = k_hi - k_lo + 1 the check
+ends in cycle T + n + 4, or in cycle T + 2 when k_lo > k_hi, and never later
+than the bound of cycle T + 2,060. In the cycle the check ends
+``CHECK_BUSY`` reads 0 and the result already reads 1. A table that passes has
+``SHADOW_VALID`` set. A table that fails leaves ``SHADOW_VALID`` clear, has the
+sticky ``CH_STATUS.LOAD_FAIL`` and ``IRQ_STATUS.LOAD_FAIL`` set, and a SWAP of
+the channel is then refused as for any invalid shadow.
+
+While its check runs a channel is not selected for calibration, and LUT_DATA or
+EDGE accesses to its shadow bank and a further SHADOW_LOADED command for it are
+refused. Its active bank stays readable through the window. A SHADOW_LOADED
+command before ``STATUS.INIT_DONE`` is refused. After reset the edge registers
+of bank 1 hold k_lo = 2047, k_hi = 0 and zero in the other fields, so a check of
+a bank that was never loaded fails whatever its RAM holds. A reset discards a
+check in progress.
 
 Drift tracking
 --------------

@@ -28,7 +28,7 @@ ctdc_ingress input registers, 48-bit cycle counter, 7-bit tag, age check,
              calibration routing to the engines, error pulses
 ctdc_lut     two 2,048 x 24 RAMs per channel, edge registers per bank,
              nominal fill, lookup with extrapolation, swap, version, shadow
-             validity, LUT window
+             validity, LUT window, check of loaded tables
 ctdc_drift   monitor window strobe, count capture, one shared sequential
              divider, V_ref per bank, gains, per-lane gain multiply and clamp
 ctdc_merge   sort network, pad, offset subtraction, trigger-position bus,
@@ -122,13 +122,23 @@ LUT
 * The window request is held until ``win_ack_o``, with read data in the ack
   cycle. A window write to the shadow bank clears its validity.
 * ``shadow_loaded_i[c]`` in cycle T starts the check of the shadow bank of
-  channel c. ``check_busy_o[c]`` is high from T + 1 until the check ends. At
-  the end ``shadow_valid_o[c]`` rises on a pass, or ``check_fail_o[c]`` pulses
-  on a failure. The check reads the shadow RAM one word a cycle from k_lo to
-  k_hi and compares each word with the one before it, so it needs the shadow
-  port to itself. The sequencer guarantees that by refusing window accesses
-  to that bank and by not selecting the channel for calibration while
-  ``check_busy_o[c]`` is high.
+  channel c and clears ``shadow_valid_o[c]`` from T + 1. ``check_busy_o[c]``
+  is high from T + 1 to E - 1, where E = T + n + 4 for a span of n words and
+  E = T + 2 when k_lo > k_hi. On a pass ``shadow_valid_o[c]`` rises in cycle
+  E. On a failure ``check_fail_o[c]`` pulses in cycle E - 1, the last busy
+  cycle, so a sticky flag registered from it is set in cycle E.
+* Every channel has its own check in ``ctdc_lut_check``, with its state and
+  tag types in ``ctdc_lut_pkg``. It reads the shadow
+  RAM one word a cycle from k_lo to k_hi, registers the RAM data, and then
+  compares each word with the one before it and the first and last words with
+  L_lo - w and L_hi + w, which are formed once at the start. It needs the
+  shadow port to itself. The sequencer guarantees that by refusing window
+  accesses to that bank and by not selecting the channel for calibration from
+  the command cycle until ``check_busy_o[c]`` falls. Engine writes, calibration
+  starts, swaps and shadow window accesses in that time are asserted never to
+  happen.
+* The edge registers of bank 1 reset to k_lo = 2047, k_hi = 0, so a check of a
+  bank that was never loaded fails.
 
 Drift
 ~~~~~
