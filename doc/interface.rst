@@ -369,16 +369,17 @@ passes when all of these hold:
 The sums are taken without wrap. Every channel has its own check, so a command
 may name several channels.
 
-A command that takes effect in cycle T clears ``SHADOW_VALID`` and
-``GAIN_READY`` of the channel in that cycle and returns a Ready channel to
-Idle, so a table that was already valid is checked again and cannot be swapped
-while the check runs. ``CH_STATUS.CHECK_BUSY`` is set from cycle T + 1, and
-``CAL_STATE`` reads Idle while it is set. With n = k_hi - k_lo + 1 the check
-ends in cycle T + n + 4, or in cycle T + 2 when k_lo > k_hi, and never later
-than the bound of cycle T + 2,060. In the cycle the check ends
-``CHECK_BUSY`` reads 0 and the result already reads 1. A table that passes has
-``SHADOW_VALID`` set. A table that fails leaves ``SHADOW_VALID`` clear, has the
-sticky ``CH_STATUS.LOAD_FAIL`` and ``IRQ_STATUS.LOAD_FAIL`` set, and a SWAP of
+Below, T is the access cycle of an accepted SHADOW_LOADED write, the cycle
+after its setup cycle. From cycle T + 1 the channel reads ``SHADOW_VALID`` and
+``GAIN_READY`` clear, ``CH_STATUS.CHECK_BUSY`` set and ``CAL_STATE`` Idle, so a
+table that was already valid or Ready is checked again and cannot be swapped
+while the check runs.
+
+With n = k_hi - k_lo + 1 the check ends in cycle E = T + n + 4, or E = T + 2
+when k_lo > k_hi, so never later than the bound of cycle T + 2,060. In cycle E
+``CHECK_BUSY`` reads 0, and a table that passes already has ``SHADOW_VALID``
+set. A table that fails leaves ``SHADOW_VALID`` clear and has the sticky
+``CH_STATUS.LOAD_FAIL`` and ``IRQ_STATUS.LOAD_FAIL`` set in cycle E. A SWAP of
 the channel is then refused as for any invalid shadow.
 
 While its check runs a channel is not selected for calibration, and LUT_DATA or
