@@ -1,9 +1,9 @@
 +incdir+rtl/include
 rtl/ctdc_pkg.sv
-rtl/ctdc_lut_pkg.sv
 rtl/ctdc_ram_sp.sv
 rtl/ctdc_rst_sync.sv
 rtl/ctdc_ingress.sv
+rtl/ctdc_lut_pkg.sv
 rtl/ctdc_lut_check.sv
 rtl/ctdc_lut_channel.sv
 rtl/ctdc_lut.sv
