@@ -369,8 +369,8 @@ passes when all of these hold:
 The sums are taken without wrap. Every channel has its own check, so a command
 may name several channels.
 
-Below, T is the access cycle of an accepted SHADOW_LOADED write, the cycle
-after its setup cycle. From cycle T + 1 the channel reads ``SHADOW_VALID`` and
+Below, T is the cycle in which ``pready_o`` ends an accepted SHADOW_LOADED
+write. From cycle T + 1 the channel reads ``SHADOW_VALID`` and
 ``GAIN_READY`` clear, ``CH_STATUS.CHECK_BUSY`` set and ``CAL_STATE`` Idle, so a
 table that was already valid or Ready is checked again and cannot be swapped
 while the check runs.
