@@ -118,6 +118,8 @@ module ctdc_top
   logic         [NumCh-1:0]      active_bank;
   ver_t         [NumCh-1:0]      version;
   logic         [NumCh-1:0]      shadow_valid;
+  logic         [NumCh-1:0]      check_busy;
+  logic         [NumCh-1:0]      check_fail;
   lut_window_req_t               win_req;
   logic                          win_ack;
   lut_word_t                     win_rdata;
@@ -173,6 +175,8 @@ module ctdc_top
     .active_bank_o  (active_bank),
     .version_o      (version),
     .shadow_valid_o (shadow_valid),
+    .check_busy_o   (check_busy),
+    .check_fail_o   (check_fail),
     .win_req_i      (win_req),
     .win_ack_o      (win_ack),
     .win_rdata_o    (win_rdata)
@@ -311,6 +315,8 @@ module ctdc_top
     .active_bank_i    (active_bank),
     .version_i        (version),
     .shadow_valid_i   (shadow_valid),
+    .check_busy_i     (check_busy),
+    .check_fail_i     (check_fail),
     .win_req_o        (win_req),
     .win_ack_i        (win_ack),
     .win_rdata_i      (win_rdata),
