@@ -93,7 +93,11 @@ package ctdc_pkg;
   // STREAM
   localparam int unsigned StreamW = 128;
   localparam int unsigned FifoBankDepth = 64;  // records per stream bank
-  localparam int unsigned FifoMinDepth = 64;
+
+  // Stream FIFO depth in records, one bank per lane plus one for a marker.
+  function automatic int unsigned fifo_depth(int unsigned num_ch);
+    return (num_ch + 1) * FifoBankDepth;
+  endfunction
 
   // REGISTER FILE
   localparam int unsigned ApbAddrW = 12;
@@ -299,8 +303,9 @@ package ctdc_pkg;
     IrqDrift     = 5,
     IrqDrop      = 6,
     IrqSwap      = 7,
-    IrqRebase    = 8
+    IrqRebase    = 8,
+    IrqLoadFail  = 9
   } irq_bit_e;
-  localparam int unsigned NumIrq = 9;
+  localparam int unsigned NumIrq = 10;
 
 endpackage

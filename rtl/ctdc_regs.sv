@@ -131,7 +131,7 @@ module ctdc_regs
   logic [BinShiftW-1:0] bin_shift_d, bin_shift_q;
   logic [SpanW-1:0] span_min_d, span_min_q;
   logic [SpanW-1:0] span_max_d, span_max_q;
-  logic [IrqW-1:0] irq_enable_d, irq_enable_q;
+  logic [NumIrq-1:0] irq_enable_d, irq_enable_q;
   frac_t offset_frac_d, offset_frac_q;
   apb_word_t offset_lo_d, offset_lo_q;
   logic [CycHiW-1:0] offset_hi_d, offset_hi_q;
@@ -282,7 +282,7 @@ module ctdc_regs
         RegBinShift:   bin_shift_d = merged[BinShiftW-1:0];
         RegSpanMin:    span_min_d = merged[SpanW-1:0];
         RegSpanMax:    span_max_d = merged[SpanW-1:0];
-        RegIrqEnable:  irq_enable_d = merged[IrqW-1:0];
+        RegIrqEnable:  irq_enable_d = merged[NumIrq-1:0];
         RegOffsetFrac: offset_frac_d = merged[FracW-1:0];
         RegOffsetLo:   offset_lo_d = merged;
         RegOffsetHi:   offset_hi_d = merged[CycHiW-1:0];
@@ -320,7 +320,7 @@ module ctdc_regs
 
   // COUNTERS AND INTERRUPTS
   reg_write_t reg_wr;
-  logic [IrqW-1:0] irq_status;
+  logic [NumIrq-1:0] irq_status;
   logic [ErrCntW-1:0] err_age;
   logic [ErrCntW-1:0] err_pend;
   logic [ErrCntW-1:0] cal_stray;

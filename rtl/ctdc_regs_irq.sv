@@ -11,7 +11,7 @@ module ctdc_regs_irq
 
     // REGISTER WRITES
     input reg_write_t            wr_i,
-    input logic       [IrqW-1:0] irq_enable_i,
+    input logic       [NumIrq-1:0] irq_enable_i,
 
     // EVENTS
     input logic        [ NumCh-1:0] err_age_i,
@@ -28,7 +28,7 @@ module ctdc_regs_irq
     input logic        [ NumCh-1:0] check_fail_i,
 
     // REGISTER VALUES
-    output logic    [    IrqW-1:0] irq_status_o,
+    output logic    [    NumIrq-1:0] irq_status_o,
     output logic                   irq_o,
     output logic    [ ErrCntW-1:0] err_age_o,
     output logic    [ ErrCntW-1:0] err_pend_o,
@@ -98,8 +98,8 @@ module ctdc_regs_irq
   assign drop_events_d = drop_sum[DropCntW] ? '1 : drop_sum[DropCntW-1:0];
 
   // INTERRUPTS
-  logic [IrqW-1:0] irq_set;
-  logic [IrqW-1:0] irq_status_d, irq_status_q;
+  logic [NumIrq-1:0] irq_set;
+  logic [NumIrq-1:0] irq_status_d, irq_status_q;
   logic irq_q;
 
   always_comb begin
@@ -111,16 +111,16 @@ module ctdc_regs_irq
       irq_set[IrqCalFail] |= cal_result_i[e].valid && !cal_result_i[e].pass;
     end
     irq_set[IrqStarved] = |hist_abort_i;
-    irq_set[IrqDrift]   = |drift_fault_i;
-    irq_set[IrqDrop]    = drop_events_i != '0;
-    irq_set[IrqSwap]    = |swap_i;
-    irq_set[IrqRebase]  = rebase_applied_i;
-    irq_set[IrqLoadFailBit] = |check_fail_i;
+    irq_set[IrqDrift] = |drift_fault_i;
+    irq_set[IrqDrop] = drop_events_i != '0;
+    irq_set[IrqSwap] = |swap_i;
+    irq_set[IrqRebase] = rebase_applied_i;
+    irq_set[IrqLoadFail] = |check_fail_i;
 
     // A hardware set wins over a clear in the same cycle.
     irq_status_d = irq_status_q;
     if (wr_i.valid && wr_i.sel == RegIrqStatus) begin
-      irq_status_d = irq_status_q & ~cmd[IrqW-1:0];
+      irq_status_d = irq_status_q & ~cmd[NumIrq-1:0];
     end
     irq_status_d = irq_status_d | irq_set;
   end
@@ -197,7 +197,7 @@ module ctdc_regs_irq
   `CTDC_ASSERT(a_irq_set_wins, irq_set != '0 |=> (irq_status_q & $past(irq_set)) == $past(irq_set))
   `CTDC_ASSERT_KNOWN(a_irq_known, irq_o)
   `CTDC_COVER(c_irq_set_and_clear,
-              wr_i.valid && wr_i.sel == RegIrqStatus && (cmd[IrqW-1:0] & irq_set) != '0)
+              wr_i.valid && wr_i.sel == RegIrqStatus && (cmd[NumIrq-1:0] & irq_set) != '0)
   `CTDC_COVER(c_load_fail, check_fail_i != '0)
 
   for (genvar c = 0; c < NumCh; c++) begin : gen_sticky

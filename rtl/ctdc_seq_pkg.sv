@@ -10,15 +10,6 @@ package ctdc_seq_pkg;
   typedef logic [ApbDataW-1:0] apb_word_t;
   typedef logic [ApbStrbW-1:0] apb_strb_t;
 
-  // INTERRUPTS
-  localparam int unsigned IrqLoadFailBit = 9;  // loaded table failed its check
-  localparam int unsigned IrqW = IrqLoadFailBit + 1;  // IRQ_STATUS and IRQ_ENABLE width
-
-  // Stream FIFO depth in records, derived as the stream FIFO does.
-  function automatic int unsigned fifo_depth(int unsigned num_ch);
-    return (num_ch + 1) * ((FifoMinDepth + num_ch) / (num_ch + 1));
-  endfunction
-
   // Setup phase of an APB transfer, registered for the first access cycle.
   typedef struct packed {
     logic                valid;  // first access cycle of a transfer

@@ -25,7 +25,7 @@ module ctdc_stream_fifo
 
   localparam int unsigned NumBanks = NumCh + 1;
   localparam int unsigned BankDepth = FifoBankDepth;
-  localparam int unsigned Depth = NumBanks * BankDepth;
+  localparam int unsigned Depth = fifo_depth(NumCh);
   localparam int unsigned BankW = $clog2(NumBanks);
   localparam int unsigned RowW = $clog2(BankDepth);
   localparam int unsigned CountW = $clog2(Depth + 1);
