@@ -483,7 +483,7 @@ Rebase
 
 Loading the cycle counter or applying a new offset is a rebase. Software
 stages the new values (CNT_LOAD, OFFSET) and writes REBASE. The block then
-picks the first cycle T with T >= w + 5, where w is the setup cycle of the
+picks the first cycle T with T >= w + 6, where w is the setup cycle of the
 REBASE write, in which no event is presented on ``tp_o``. In cycle T:
 
 * a counter load makes ``cycle_o`` equal the loaded value in cycle T
