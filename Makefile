@@ -17,6 +17,8 @@ all: lint elab test
 # Units whose own tests pass take part in the mutant run.
 MUTANT_UNITS ?= ingress,lut,drift,merge,hist,cdf,seq
 
+# The CI regression is the coverage run.
+ci: COVERAGE = 1
 ci: lint elab test formal mutants
 
 # LINT
@@ -32,14 +34,14 @@ elab:
 
 # SIMULATION
 test:
-	bash scripts/regress.sh $(BUILD)/sim dv/tests/regress.list dv/tests/regress_b.list
+	bash scripts/regress.sh $(if $(filter 1,$(COVERAGE)),--coverage) $(BUILD)/sim dv/tests/regress.list dv/tests/regress_b.list
 
 test-long:
 	RUN_TIMEOUT=4000 bash scripts/regress.sh $(BUILD)/sim-long dv/tests/regress_long.list
 
 # COVERAGE
 coverage:
-	bash scripts/coverage.sh $(BUILD)/coverage
+	bash scripts/regress.sh --coverage $(BUILD)/coverage dv/tests/regress.list dv/tests/regress_b.list
 
 # FORMAL
 formal:

@@ -46,6 +46,11 @@ def read_points(path):
             points[key] = (count + int(match[2]), lines | parse_lines(fields.get("S", "")))
     if not points:
         fail(f"{path}: no points in rtl/*.sv")
+    # A build without line or user points cannot be judged against the targets.
+    kinds = {key[3] for key in points}
+    for kind in ("line", "branch", "user"):
+        if kind not in kinds:
+            fail(f"{path}: no {kind} points in rtl/*.sv")
     return points
 
 
