@@ -262,8 +262,8 @@ module tb_ctdc
   `include "ctdc_tests_cal.svh"
   `include "ctdc_tests_stream.svh"
   `include "ctdc_tests_regs.svh"
-  `include "ctdc_tests_review.svh"
   `include "ctdc_tests_cover.svh"
+  `include "ctdc_tests_review.svh"
 
   function automatic void tb_finish();
     int unsigned total;
@@ -292,8 +292,8 @@ module tb_ctdc
     if (!found) run_cal_test(test_name, found);
     if (!found) run_stream_test(test_name, found);
     if (!found) run_regs_test(test_name, found);
-    if (!found) run_review_test(test_name, found);
     if (!found) run_cover_test(test_name, found);
+    if (!found) run_review_test(test_name, found);
     if (!found) tb_error($sformatf("unknown test %s", test_name));
     tb_finish();
   end

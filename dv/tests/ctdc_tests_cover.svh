@@ -3,17 +3,7 @@
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off UNUSEDSIGNAL */
 
-// STREAM FIFO SIZE
-// NumCh + 1 banks of 64 records, and the output register holds one record more.
-localparam int unsigned SpecFifoRecords = (NumCh + 1) * 64;
-localparam int unsigned SpecStreamHeld = SpecFifoRecords + 1;
-
 // HELPERS
-// Calls made right after a rising edge put the next APB setup phase in the cycle it starts.
-task automatic setup_in(longint cycle);
-  while (cyc + 1 < cycle) @(posedge clk);
-endtask
-
 // A result leaves the macro model one edge before the scoreboard sees it, so the quiet state
 // must hold for two edges in a row.
 task automatic wait_presented(longint budget, string what);
@@ -258,7 +248,7 @@ task automatic rebase_defer();
     setup = out_first + longint'((round / NumCh) % busy) - 5;
     want_cycle = out_first + busy;
     rebases_before = u_sb.rebases;
-    setup_in(setup);
+    apb_setup_in(setup);
     u_apb.write(RegRebase, 32'(kind));
     if (u_apb.last_setup_cycle != setup) begin
       tb_error($sformatf(
