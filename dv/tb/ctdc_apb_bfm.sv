@@ -1,6 +1,7 @@
 // APB4 master model with a wait-state limit.
 module ctdc_apb_bfm
   import ctdc_pkg::*;
+  import ctdc_ref_pkg::*;
 (
     input  logic                    clk_i,
     input  longint                  cycle_i,    // cycle ending at this edge
@@ -20,7 +21,9 @@ module ctdc_apb_bfm
 
   int unsigned     max_wait = 8192;
   int unsigned     errors = 0;
+  bit              timing_check = 1'b1;
   longint          last_setup_cycle = -1;
+  longint          last_ready_cycle = -1;
   int unsigned     last_waits = 0;
   longint unsigned transfers = 0;
 
@@ -38,6 +41,33 @@ module ctdc_apb_bfm
     errors++;
     $display("ERROR %m cycle %0d: %s", cycle_i, msg);
   endfunction
+
+  // LUT_DATA and EDGE_KLO to EDGE_STEP wait for the window. Every other transfer has exactly
+  // one wait state.
+  function automatic bit window_addr(logic [ApbAddrW-1:0] addr);
+    logic [ApbAddrW-1:0] word;
+    word = {addr[ApbAddrW-1:2], 2'b00};
+    return word == RegLutData || (word >= RegEdgeKLo && word <= RegEdgeStep);
+  endfunction
+
+  function automatic void timing(logic [ApbAddrW-1:0] addr, int unsigned waits, bit err);
+    if (!timing_check) return;
+    if (!window_addr(addr) || err) begin
+      if (waits != 1) begin
+        fail($sformatf("0x%03h answered after %0d wait states, expected 1", addr, waits));
+      end
+    end else if (waits < 2) begin
+      fail($sformatf("window access 0x%03h answered after %0d wait states, expected 2 or more", addr,
+                     waits));
+    end
+  endfunction
+
+  // PREADY is high only in the last cycle of an access phase.
+  always @(posedge clk_i) begin
+    if (timing_check && cycle_i >= 0 && pready_i === 1'b1 && !(psel_o && penable_o)) begin
+      fail("PREADY high outside an access phase");
+    end
+  end
 
   // Signals change at falling edges, away from the edges at which the block samples them. A
   // transfer called right after a rising edge has its setup phase in the cycle that edge starts,
@@ -78,8 +108,10 @@ module ctdc_apb_bfm
       end
     end
     last_waits = waits;
+    last_ready_cycle = cycle_i;
     rdata = prdata_i;
     err = (pslverr_i === 1'b1);
+    timing(addr, waits, err);
     if ($isunknown({pslverr_i, is_write ? 32'h0 : prdata_i})) begin
       fail($sformatf("unknown response at 0x%03h", addr));
     end

@@ -3,6 +3,11 @@
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off UNUSEDSIGNAL */
 
+// STREAM FIFO SIZE
+// NumCh + 1 banks of 64 records, and the output register holds one record more.
+localparam int unsigned SpecFifoRecords = (NumCh + 1) * 64;
+localparam int unsigned SpecStreamHeld = SpecFifoRecords + 1;
+
 // REGISTER MAP
 typedef enum int {
   AccRo,
@@ -39,7 +44,8 @@ endfunction
 function automatic void reg_table(ref reg_spec_t regs[$]);
   regs.delete();
   reg_add(regs, RegId, AccRo, 32'h4354_4443, 0);
-  reg_add(regs, RegConfig, AccRo, {8'(FifoDepth), 8'(Latency), 8'(NumEng), 8'(NumCh)}, 0);
+  reg_add(regs, RegConfig, AccRo, {8'(SpecFifoRecords / 8), 8'(Latency), 8'(NumEng), 8'(NumCh)},
+          0);
   reg_add(regs, RegCtrl, AccRw, 32'h3, 32'h3);
   reg_add(regs, RegTrigEn, AccRw, 0, ch_mask());
   reg_add(regs, RegHoldoff, AccRw, 64, 32'hFFFF);
@@ -49,7 +55,7 @@ function automatic void reg_table(ref reg_spec_t regs[$]);
   reg_add(regs, RegSpanMax, AccRw, 720, 32'hFFF);
   reg_add(regs, RegStatus, AccRo, 32'h1, 0);
   reg_add(regs, RegIrqStatus, AccW1c, 0, 0);
-  reg_add(regs, RegIrqEnable, AccRw, 0, 32'h1FF);
+  reg_add(regs, RegIrqEnable, AccRw, 0, 32'h3FF);
   reg_add(regs, RegErrAge, AccRc, 0, 0);
   reg_add(regs, RegErrPend, AccRc, 0, 0);
   reg_add(regs, RegCalStray, AccRc, 0, 0);
@@ -155,10 +161,11 @@ task automatic regs_access();
   u_apb.read_check(RegOffsetLo | 12'h2, 32'h1234_5678);
   u_apb.write(RegOffsetLo, 0);
 
-  // The counter snapshot: CNT_LO gives the setup cycle's count and latches the high half.
+  // The counter snapshot: CNT_LO gives the count of the first access cycle and latches the
+  // high half.
   u_apb.read(RegCntLo, data);
-  if (data !== 32'(u_apb.last_setup_cycle)) begin
-    tb_error($sformatf("CNT_LO 0x%08h in setup cycle %0d", data, u_apb.last_setup_cycle));
+  if (data !== 32'(u_apb.last_setup_cycle + 1)) begin
+    tb_error($sformatf("CNT_LO 0x%08h with setup in cycle %0d", data, u_apb.last_setup_cycle));
   end
   u_apb.read_check(RegCntHi, 0);
 endtask
@@ -200,13 +207,16 @@ task automatic regs_counters();
   u_apb.write(RegIrqStatus, 32'h1);
   u_apb.read(RegIrqStatus, irq_status);
   if (!irq_status[IrqAgeErr]) tb_error("AGE_ERR cleared while set in the same cycle");
+  // With one increment per cycle, a clear with setup in cycle n keeps the increment of n + 1, and
+  // a read with setup in m returns the count of m + 1, which is m - n.
   u_apb.write(RegErrAge, 0);
   written = u_apb.last_setup_cycle;
   wait_cycles(40);
   u_apb.read(RegErrAge, data);
   setup = u_apb.last_setup_cycle;
-  if (longint'(data) < setup - written - 1 || longint'(data) > setup - written + 1) begin
-    tb_error($sformatf("ERR_AGE %0d, %0d cycles after its clear", data, setup - written));
+  if (longint'(data) != setup - written) begin
+    tb_error($sformatf(
+             "ERR_AGE %0d with clear and read set up %0d cycles apart", data, setup - written));
   end
   age_storm_on = 1'b0;
   wait_cycles(100);
@@ -406,8 +416,124 @@ task automatic regs_window();
   u_apb.write(RegCalEn, 0);
 endtask
 
+// APB TIMING
+// Calls made right after a rising edge put the next setup phase in the cycle that edge starts.
+task automatic apb_setup_in(longint cycle);
+  while (cyc + 1 < cycle) @(posedge clk);
+endtask
+
+task automatic expect_timing(longint setup, string what);
+  if (u_apb.last_setup_cycle != setup || u_apb.last_ready_cycle != setup + 2) begin
+    tb_error($sformatf(
+             "%s: setup in cycle %0d and PREADY in %0d, expected %0d and %0d",
+             what,
+             u_apb.last_setup_cycle,
+             u_apb.last_ready_cycle,
+             setup,
+             setup + 2
+             ));
+  end
+endtask
+
+// Accesses in the first cycles after reset and around the end of initialization, each after a
+// reset of its own.
+task automatic regs_first_cycles();
+  logic [31:0] data;
+
+  // Read and write with setup in cycle 0
+  tb_reset();
+  u_apb.read(RegId, data);
+  expect_timing(0, "ID read in cycle 0");
+  if (data !== BlockId) tb_error($sformatf("ID 0x%08h in cycle 0", data));
+  u_apb.write(RegOffsetLo, 32'h1234_5678);
+  expect_timing(3, "write after the first read");
+  u_apb.read_check(RegOffsetLo, 32'h1234_5678);
+  tb_reset();
+  u_apb.write(RegOffsetLo, 32'h8765_4321);
+  expect_timing(0, "OFFSET_LO write in cycle 0");
+  u_apb.read_check(RegOffsetLo, 32'h8765_4321);
+  tb_reset();
+  u_apb.read(RegCntLo, data);
+  expect_timing(0, "CNT_LO read in cycle 0");
+  if (data !== 32'd1) tb_error($sformatf("CNT_LO 0x%08h with setup in cycle 0", data));
+  u_apb.read_check(RegCntHi, 0);
+
+  // INIT_DONE reads 1 from cycle 2,048, and window accesses are decided on the first access cycle.
+  for (int i = 0; i < 4; i++) begin
+    tb_reset();
+    apb_setup_in(InitCycles - 2 + i % 2);
+    if (i < 2) begin
+      u_apb.read(RegStatus, data);
+      if (data[StatusInitDone] != (i % 2)) begin
+        tb_error($sformatf("STATUS 0x%08h with setup in cycle %0d", data, u_apb.last_setup_cycle));
+      end
+    end else begin
+      u_apb.read(RegLutData, data, i % 2 == 0);
+      if (i % 2 == 1 && data !== ref_nominal_word(0)) begin
+        tb_error($sformatf("LUT_DATA 0x%08h with setup in cycle %0d", data, u_apb.last_setup_cycle));
+      end
+    end
+    if (u_apb.last_setup_cycle != InitCycles - 2 + i % 2) begin
+      tb_error($sformatf("access %0d set up in cycle %0d", i, u_apb.last_setup_cycle));
+    end
+  end
+endtask
+
+// Watches trig_arm_o of channel 0 after a trigger result and returns the first cycle it is high
+// again, from the cycle the result lowered it on.
+task automatic arm_back(longint arrive, longint budget, output longint back);
+  back = -1;
+  while (cyc < arrive + 2) @(negedge clk);
+  while (cyc < arrive + budget) begin
+    @(negedge clk);
+    if (trig_arm[0] === 1'b1) begin
+      back = cyc;
+      break;
+    end
+  end
+endtask
+
+// A HOLDOFF write with setup in cycle n is used for a result presented in n + 1 (sampled in
+// n + 2, when PREADY rises) but not for one presented in n. Only a longer holdoff shows on the
+// arm, so the write raises it for the first case and lowers it for the second.
+task automatic regs_holdoff_timing();
+  longint edge_cycle;
+  longint stop;
+  longint arrive;
+  longint back;
+  longint want;
+  int     age;
+  age = 10;
+  u_apb.write(RegTrigEn, 1);
+  for (int round = 0; round < 2; round++) begin
+    u_apb.write(RegHoldoff, (round == 0) ? 64 : 400);
+    wait_armed(0, 1000);
+    edge_cycle = cyc + 2;
+    u_macro.trig(0, edge_cycle, longint'($urandom % 32'(TRefFs)), age);
+    stop = edge_cycle + 2;
+    arrive = stop + age;
+    apb_setup_in((round == 0) ? arrive - 1 : arrive);
+    u_apb.write(RegHoldoff, (round == 0) ? 400 : 64);
+    arm_back(arrive, 2000, back);
+    want = stop + 400;
+    if (back < want) begin
+      tb_error($sformatf(
+               "HOLDOFF write set up in cycle %0d, result in %0d: trig_arm_o back in %0d, not before %0d",
+               u_apb.last_setup_cycle,
+               arrive,
+               back,
+               want
+               ));
+    end
+  end
+  u_apb.write(RegTrigEn, 0);
+  u_apb.write(RegHoldoff, 64);
+  drain(500);
+endtask
+
 task automatic regs();
   logic [31:0] data;
+  regs_first_cycles();
   tb_reset();
   watch_reset();
 
@@ -417,6 +543,7 @@ task automatic regs();
   u_apb.read_check(RegLutIndex, 0);
   wait_init();
   regs_access();
+  regs_holdoff_timing();
   regs_counters();
   regs_window();
   regs_cal_counters();
@@ -452,12 +579,12 @@ task automatic reset_ports();
     sink_ready(100);
     tb_reset(1 + int'($urandom % 6));
     u_apb.read(RegId, data);
-    if (data !== BlockId || u_apb.last_setup_cycle != 0 || cyc != 1) begin
+    if (data !== BlockId || u_apb.last_setup_cycle != 0 || u_apb.last_ready_cycle != 2) begin
       tb_error($sformatf(
-               "first access after reset: ID 0x%08h, setup in cycle %0d, done in %0d",
+               "first access after reset: ID 0x%08h, setup in cycle %0d, PREADY in %0d",
                data,
                u_apb.last_setup_cycle,
-               cyc
+               u_apb.last_ready_cycle
                ));
     end
     if (axis_tvalid !== 1'b0 || axis_tready !== 1'b1) tb_error("stream port not idle after reset");
