@@ -122,6 +122,18 @@ class cal_table;
     return 1'b1;
   endfunction
 
+  // Check of a table loaded through the window, with sums taken without wrap. Returns an empty
+  // string when the table passes, or the first rule it breaks.
+  function string load_fault();
+    if (k_lo > k_hi) return $sformatf("k_lo %0d above k_hi %0d", k_lo, k_hi);
+    for (int k = k_lo + 1; k <= k_hi; k++) begin
+      if (word[k] < word[k-1]) return $sformatf("word %0d below word %0d", k, k - 1);
+    end
+    if (longint'(l_lo) > longint'(word[k_lo]) + longint'(step)) return "L_lo above L[k_lo] + w";
+    if (longint'(word[k_hi]) > longint'(l_hi) + longint'(step)) return "L[k_hi] above L_hi + w";
+    return "";
+  endfunction
+
   // Interval X in 2.24 fixed point, extrapolated with the mean step outside k_lo to k_hi.
   function longint unsigned interval(int unsigned code);
     longint value;
@@ -189,6 +201,30 @@ function automatic cal_table cal_build_table(const ref int unsigned hist[CalBins
   result.fail_span = (result.span < span_low) || (result.span > span_max);
   result.pass = !result.fail_sat && !result.fail_total && !result.fail_span;
   return result;
+endfunction
+
+// Histogram that a source uniform over (T_ref, 2 T_ref] gives, to the nearest hit, on bins with
+// the given lower edges in femtoseconds. The cumulative count is rounded, so the total is 2^M.
+function automatic void cal_uniform_hist(const ref longint edge_fs[CalBins], input int unsigned m,
+                                         ref int unsigned hist[CalBins]);
+  longint unsigned full;
+  longint unsigned cum;
+  longint unsigned cum_prev;
+  longint          above;
+  full = 64'd1 << m;
+  cum_prev = 0;
+  for (int k = 0; k < CalBins; k++) begin
+    if (k == CalBins - 1) begin
+      cum = full;
+    end else begin
+      above = edge_fs[k+1] - TRefFs;
+      if (above < 0) above = 0;
+      if (above > TRefFs) above = TRefFs;
+      cum = (64'(above) * full + 64'(TRefFs / 2)) / 64'(TRefFs);
+    end
+    hist[k]  = 32'(cum - cum_prev);
+    cum_prev = cum;
+  end
 endfunction
 
 // Histogram recovered from table words read back at a given M. Returns 0 when a word is not a
@@ -441,7 +477,9 @@ typedef struct {
 class stream_check;
   string name;
   int unsigned fifo_depth;
-  int unsigned slack;  // pipeline cycles between a pop and room in the FIFO
+  // Records the read side may hold outside the banks besides the output register (the read in
+  // flight and the output buffer), and the cycles between a pop and the room it frees.
+  int unsigned slack;
   stream_item_t expect_q[$];
   int unsigned lane_pos;  // events of the front group already matched
   longint unsigned groups_seen;

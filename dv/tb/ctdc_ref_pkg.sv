@@ -9,6 +9,19 @@ package ctdc_ref_pkg;
   localparam longint FracOne = 64'd1 << FracW;
   localparam longint XMax = (64'd1 << XW) - 1;
 
+  // STREAM FIFO
+  // NumCh + 1 banks of 64 records, reported in CONFIG in units of 8 records.
+  localparam int unsigned FifoBankRecords = 64;
+  localparam int unsigned FifoConfigUnit = 8;
+
+  function automatic int unsigned ref_fifo_depth(int unsigned num_ch);
+    return (num_ch + 1) * FifoBankRecords;
+  endfunction
+
+  function automatic logic [31:0] ref_config(int unsigned num_ch, int unsigned num_eng);
+    return {8'(ref_fifo_depth(num_ch) / FifoConfigUnit), 8'(Latency), 8'(num_eng), 8'(num_ch)};
+  endfunction
+
   // REGISTER MAP
   localparam logic [ApbAddrW-1:0] RegId = 12'h000;
   localparam logic [ApbAddrW-1:0] RegConfig = 12'h004;
@@ -56,6 +69,13 @@ package ctdc_ref_pkg;
   localparam int unsigned StatusRebaseBusy = 1;
   localparam int unsigned RebaseSetOffset = 0;
   localparam int unsigned RebaseLoadCnt = 1;
+  localparam int unsigned ChStatusCheckBusy = 20;
+  localparam int unsigned ChStatusLoadFail = 21;
+  localparam int unsigned IrqStatusLoadFail = 9;
+
+  // A SHADOW_LOADED command accepted in cycle T starts the check in T + 1 and ends it by this
+  // many cycles after T.
+  localparam int unsigned LoadCheckLimit = 2060;
 
   function automatic logic [ApbAddrW-1:0] reg_ch_status(int unsigned ch);
     return ApbAddrW'(12'h100 + 12'h10 * ch);

@@ -126,6 +126,8 @@ module ctdc_scoreboard
   // Arming monitor state.
   longint hold_from[NumCh];
   longint hold_until[NumCh];
+  longint hold_base[NumCh];  // holdoff base of a result whose HOLDOFF is sampled next cycle
+  bit hold_due[NumCh];
   longint other_low_until[NumCh];
   longint last_result[NumCh];
   longint last_trig_fall[NumCh];
@@ -189,6 +191,8 @@ module ctdc_scoreboard
       gain_set(ch, GainOne);
       hold_from[ch] = Never;
       hold_until[ch] = Never;
+      hold_base[ch] = Never;
+      hold_due[ch] = 1'b0;
       other_low_until[ch] = Never;
       last_result[ch] = Never;
       last_trig_fall[ch] = Never;
@@ -238,14 +242,6 @@ module ctdc_scoreboard
   function automatic void apb_step(longint cycle);
     logic [31:0] value;
     if (psel_i && !penable_i) apb_setup_cycle = cycle;
-
-    // HOLDOFF takes effect at the edge that ends the setup phase and is sampled in A + 1, so a
-    // result presented in the setup cycle already uses the new value.
-    if (psel_i && !penable_i && pwrite_i && {paddr_i[ApbAddrW-1:2], 2'b00} == RegHoldoff) begin
-      value = merge_bytes(32'(holdoff), pwdata_i, pstrb_i);
-      holdoff = (value[15:0] < HoldoffMin) ? HoldoffMin : value[15:0];
-      holdoff_setup = apb_setup_cycle;
-    end
     if (!(psel_i && penable_i && pready_i) || !pwrite_i || pslverr_i) return;
     case ({
       paddr_i[ApbAddrW-1:2], 2'b00
@@ -253,6 +249,11 @@ module ctdc_scoreboard
       RegTrigEn: begin
         value   = merge_bytes(32'(trig_en), pwdata_i, pstrb_i);
         trig_en = value[NumCh-1:0];
+      end
+      RegHoldoff: begin
+        value = merge_bytes(32'(holdoff), pwdata_i, pstrb_i);
+        holdoff = (value[15:0] < HoldoffMin) ? HoldoffMin : value[15:0];
+        holdoff_setup = apb_setup_cycle;
       end
       RegOffsetFrac: staged_frac = merge_bytes(staged_frac, pwdata_i, pstrb_i) & 32'hFF_FFFF;
       RegOffsetLo: staged_off_lo = merge_bytes(staged_off_lo, pwdata_i, pstrb_i);
@@ -290,7 +291,8 @@ module ctdc_scoreboard
       last_result[ch] = cycle;
       base = (age >= 1 && age <= MaxAge) ? cycle - longint'(age) : cycle;
       hold_from[ch] = cycle + 2;
-      if (base + longint'(holdoff) > hold_until[ch]) hold_until[ch] = base + longint'(holdoff);
+      hold_base[ch] = base;
+      hold_due[ch] = 1'b1;
       if (age < 1 || age > MaxAge) begin
         drop_age++;
       end else if (cycle < wait_until[ch]) begin
@@ -308,6 +310,17 @@ module ctdc_scoreboard
         exp_q.push_back(want);
         accepted++;
       end
+    end
+  endfunction
+
+  // HOLDOFF is sampled in cycle A + 1 for a result presented in cycle A, and a write of it is
+  // used from the cycle in which PREADY rises, so the holdoff ends once that cycle is seen.
+  function automatic void hold_step();
+    for (int ch = 0; ch < NumCh; ch++) begin
+      if (hold_due[ch] && hold_base[ch] + longint'(holdoff) > hold_until[ch]) begin
+        hold_until[ch] = hold_base[ch] + longint'(holdoff);
+      end
+      hold_due[ch] = 1'b0;
     end
   endfunction
 
@@ -597,6 +610,7 @@ module ctdc_scoreboard
     end else if (cycle_i >= 0) begin
       trig_en_prev = trig_en;
       apb_step(cycle_i);
+      hold_step();
       take_results(cycle_i);
       time_base_step(cycle_i);
       check_group(cycle_i);

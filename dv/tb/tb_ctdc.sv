@@ -9,7 +9,8 @@ module tb_ctdc
 
   timeunit 1fs; timeprecision 1fs;
 
-  localparam int unsigned FifoDepth = (NumCh == 8) ? 72 : 66;
+  localparam int unsigned FifoRecords = ref_fifo_depth(NumCh);
+  localparam int unsigned FifoDepth = FifoRecords / FifoConfigUnit;  // as CONFIG reports it
   localparam longint DefaultMaxCycles = 2_000_000;
 
   // CLOCK, RESET AND CYCLE NUMBER
@@ -144,7 +145,7 @@ module tb_ctdc
 
   ctdc_scoreboard #(
       .NumCh    (NumCh),
-      .FifoDepth(FifoDepth)
+      .FifoDepth(FifoRecords)
   ) u_sb (
       .clk_i        (clk),
       .rst_ni       (rst_ni),
@@ -263,6 +264,7 @@ module tb_ctdc
   `include "ctdc_tests_stream.svh"
   `include "ctdc_tests_regs.svh"
   `include "ctdc_tests_review.svh"
+  `include "ctdc_tests_load.svh"
 
   function automatic void tb_finish();
     int unsigned total;
@@ -292,6 +294,7 @@ module tb_ctdc
     if (!found) run_stream_test(test_name, found);
     if (!found) run_regs_test(test_name, found);
     if (!found) run_review_test(test_name, found);
+    if (!found) run_load_test(test_name, found);
     if (!found) tb_error($sformatf("unknown test %s", test_name));
     tb_finish();
   end

@@ -18,6 +18,12 @@ task automatic traffic_for(logic [NumCh-1:0] mask, longint cycles);
   end
 endtask
 
+// Cycles of traffic on every channel that present more events than the FIFO holds. A channel
+// triggers at most once per HOLDOFF plus the age, so 80 cycles per event is a safe rate.
+function automatic longint fill_cycles();
+  return longint'(FifoRecords) * 80 / NumCh + 1000;
+endfunction
+
 // Ready held high, random with a given chance, or held low.
 task automatic sink_ready(int pct);
   u_axis.ready_hold = (pct >= 100);
@@ -67,7 +73,7 @@ task automatic stream_backpressure();
   int                     pct           [4];
   tb_start('1);
   u_apb.read(RegConfig, config_value);
-  if (config_value !== {8'(FifoDepth), 8'(Latency), 8'(NumEng), 8'(NumCh)}) begin
+  if (config_value !== ref_config(NumCh, NumEng)) begin
     tb_error($sformatf("CONFIG 0x%08h", config_value));
   end
   u_apb.write(RegIrqEnable, 32'h1 << IrqDrop);
@@ -82,22 +88,22 @@ task automatic stream_backpressure();
   u_apb.read(RegIrqStatus, irq_status);
   if (irq_status[IrqDrop] || irq !== 1'b0) tb_error("drop interrupt with ready held high");
 
-  // Random backpressure
+  // Random backpressure, the slowest rates long enough to fill the FIFO several times over
   pct[0] = 60;
   pct[1] = 20;
   pct[2] = 7;
   pct[3] = 2;
   foreach (pct[i]) begin
     sink_ready(pct[i]);
-    traffic_for('1, 20_000);
+    traffic_for('1, (pct[i] < 5) ? 4 * fill_cycles() : 20_000);
   end
   stream_settle("random backpressure");
 
   // Sustained stall: tp_o must go on while nothing leaves the stream.
   sink_ready(0);
   events_before = u_sb.events;
-  traffic_for('1, 8000);
-  if (u_sb.events - events_before < 8000 * NumCh / 100) begin
+  traffic_for('1, 2 * fill_cycles());
+  if (u_sb.events - events_before < 2 * fill_cycles() * NumCh / 100) begin
     tb_error($sformatf("only %0d events on tp_o during the stall", u_sb.events - events_before));
   end
   stream_settle("stall");
@@ -191,7 +197,7 @@ task automatic stream_rebase();
 
   // Rebase with the FIFO full: gap markers on both sides of the rebase marker.
   sink_ready(0);
-  traffic_for('1, 3000);
+  traffic_for('1, fill_cycles());
   offset = {16'($urandom), $urandom, 24'($urandom)};
   stage_offset(offset);
   u_apb.write(RegRebase, 32'h1);
