@@ -134,6 +134,12 @@ class cal_table;
     return "";
   endfunction
 
+  // Cycles from the command to the end of the check: one word a cycle and four more, or two
+  // when the edges are out of order.
+  function int unsigned load_end();
+    return (k_lo > k_hi) ? 2 : k_hi - k_lo + 5;
+  endfunction
+
   // Interval X in 2.24 fixed point, extrapolated with the mean step outside k_lo to k_hi.
   function longint unsigned interval(int unsigned code);
     longint value;

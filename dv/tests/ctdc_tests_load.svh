@@ -144,11 +144,6 @@ task automatic load_mark(logic [NumCh-1:0] mask, output longint accepted);
   accepted = load_setup_seen + LoadAcceptLag;
 endtask
 
-// Cycle in which the check of a table ends for a command accepted in cycle T.
-function automatic longint load_end(cal_table t, longint accepted);
-  return (t.k_lo > t.k_hi) ? accepted + 2 : accepted + longint'(t.k_hi - t.k_lo + 1) + 4;
-endfunction
-
 // Follows a check through CH_STATUS. CHECK_BUSY must read 1 from T + 1 to E - 1 with no result,
 // and in cycle E it reads 0 with the result already set. Every other check samples E - 1 and
 // E + 2, the rest sample E. Returns the status read at or after the end.
@@ -156,12 +151,13 @@ task automatic load_wait(int c, cal_table t, longint accepted, string what,
                          output logic [31:0] status);
   longint finish;
   longint seen;
-  finish = load_end(t, accepted);
+  finish = accepted + longint'(t.load_end());
   if (finish > accepted + longint'(LoadCheckLimit)) begin
     tb_error($sformatf("%s: the model ends the check at T + %0d", what, finish - accepted));
   end
   load_status(c, status, seen);
-  if (seen < finish && (!status[ChStatusCheckBusy] || status[StShadowValid])) begin
+  if (seen < finish
+      && (!status[ChStatusCheckBusy] || status[StShadowValid] || status[StGainReady])) begin
     tb_error($sformatf(
              "%s: CH_STATUS 0x%08h at T + %0d, check due to end at T + %0d",
              what,
@@ -202,7 +198,8 @@ endtask
 
 // Marks a loaded table and checks the outcome against the model. A passing table must be valid
 // and ready at once (its V_ref is 0), a failing one must set LOAD_FAIL and the interrupt.
-task automatic load_check(int c, cal_table t, string what, output bit passed);
+task automatic load_check(int c, cal_table t, string what, output bit passed,
+                          input bit fail_before = 1'b0);
   logic   [31:0] status;
   logic   [31:0] irq_status;
   longint        accepted;
@@ -215,7 +212,7 @@ task automatic load_check(int c, cal_table t, string what, output bit passed);
   load_wait(c, t, accepted, what, status);
   u_apb.read(RegIrqStatus, irq_status);
   if (passed) begin
-    if (!status[StShadowValid] || status[ChStatusLoadFail]) begin
+    if (!status[StShadowValid] || status[ChStatusLoadFail] != fail_before) begin
       tb_error($sformatf("%s: passing table gave CH_STATUS 0x%08h", what, status));
     end
     wait_cycles(4);
@@ -223,7 +220,9 @@ task automatic load_check(int c, cal_table t, string what, output bit passed);
     if (!status[StShadowValid] || !status[StGainReady]) begin
       tb_error($sformatf("%s: passing table without a reference not ready: 0x%08h", what, status));
     end
-    if (irq_status[IrqStatusLoadFail]) tb_error($sformatf("%s: LOAD_FAIL interrupt", what));
+    if (irq_status[IrqStatusLoadFail] != fail_before) begin
+      tb_error($sformatf("%s: LOAD_FAIL interrupt %0d", what, irq_status[IrqStatusLoadFail]));
+    end
   end else begin
     if (status[StShadowValid] || !status[ChStatusLoadFail]) begin
       tb_error($sformatf("%s (%s): failing table gave CH_STATUS 0x%08h", what, fault, status));
@@ -443,7 +442,7 @@ task automatic load_bad();
     load_check(c, t, $sformatf("channel %0d refused before a pass", c), passed);
     t = load_shifted(-1500);
     load_write(c, t);
-    load_check(c, t, $sformatf("channel %0d pass after a refusal", c), passed);
+    load_check(c, t, $sformatf("channel %0d pass after a refusal", c), passed, 1'b1);
     ch_status(c, status);
     if (!status[ChStatusLoadFail] || !status[StShadowValid]) begin
       tb_error($sformatf("channel %0d: pass after a refusal gave CH_STATUS 0x%08h", c, status));
@@ -626,8 +625,7 @@ task automatic load_meet();
   u_apb.write(RegCalEn, 0);
   u_macro.cal_rate[c] = 0;
 
-  // Reset during a check discards it. After reset SHADOW_LOADED waits for INIT_DONE, and the
-  // edges of bank 1 make a check of it fail.
+  // Reset during a check discards it, and the edges of bank 1 make a check of it fail.
   load_traffic = 1'b0;
   t = load_full_span(300);
   load_write(d, t);
@@ -637,7 +635,6 @@ task automatic load_meet();
   if (!status[ChStatusCheckBusy])
     tb_error($sformatf("check not busy before the reset: 0x%08h", status));
   tb_reset();
-  u_apb.write(RegShadowLoaded, 32'h1 << d, 4'hF, 1'b1);
   wait_init();
   u_apb.write(RegTrigEn, 32'(NumCh'('1)));
   load_settings();
@@ -677,6 +674,16 @@ task automatic load_meet();
   load_pass(d, t, "load after a reset in a check");
   load_traffic = 1'b0;
   drain(4000);
+
+  // SHADOW_LOADED before INIT_DONE is refused and starts no check.
+  tb_reset();
+  u_apb.write(RegShadowLoaded, 32'h1 << d, 4'hF, 1'b1);
+  wait_init();
+  ch_status(d, status);
+  if (status != (32'h1 << StNoRef)) begin
+    tb_error($sformatf(
+             "channel %0d CH_STATUS 0x%08h after SHADOW_LOADED in initialization", d, status));
+  end
 endtask
 
 // DISPATCH
