@@ -483,9 +483,7 @@ typedef struct {
 class stream_check;
   string name;
   int unsigned fifo_depth;
-  // Records the read side may hold outside the banks besides the output register (the read in
-  // flight and the output buffer), and the cycles between a pop and the room it frees.
-  int unsigned slack;
+  int unsigned marker_max;  // markers that can be pending together
   stream_item_t expect_q[$];
   int unsigned lane_pos;  // events of the front group already matched
   longint unsigned groups_seen;
@@ -514,7 +512,7 @@ class stream_check;
   function new(string name_i, int unsigned fifo_depth_i);
     name = name_i;
     fifo_depth = fifo_depth_i;
-    slack = 4;
+    marker_max = 3;
     lane_pos = 0;
     groups_seen = 0;
     events_seen = 0;
@@ -726,7 +724,7 @@ class stream_check;
     end
     foreach (drop_group_cycle[i]) begin
       occupancy = held_high(drop_group_cycle[i]);
-      if (occupancy + drop_group_size[i] + 2 + slack <= fifo_depth) begin
+      if (occupancy + drop_group_size[i] + marker_max <= fifo_depth) begin
         fail($sformatf(
              "group of %0d events in cycle %0d dropped with at most %0d records held",
              drop_group_size[i],
@@ -737,7 +735,7 @@ class stream_check;
     end
     foreach (kept_group_cycle[i]) begin
       occupancy = held_low(kept_group_cycle[i]);
-      if (occupancy + kept_group_size[i] > fifo_depth + 1 + slack) begin
+      if (occupancy + kept_group_size[i] > fifo_depth) begin
         fail($sformatf(
              "group of %0d events in cycle %0d kept with at least %0d records held",
              kept_group_size[i],
