@@ -122,6 +122,24 @@ class cal_table;
     return 1'b1;
   endfunction
 
+  // Check of a table loaded through the window, with sums taken without wrap. Returns an empty
+  // string when the table passes, or the first rule it breaks.
+  function string load_fault();
+    if (k_lo > k_hi) return $sformatf("k_lo %0d above k_hi %0d", k_lo, k_hi);
+    for (int k = k_lo + 1; k <= k_hi; k++) begin
+      if (word[k] < word[k-1]) return $sformatf("word %0d below word %0d", k, k - 1);
+    end
+    if (longint'(l_lo) > longint'(word[k_lo]) + longint'(step)) return "L_lo above L[k_lo] + w";
+    if (longint'(word[k_hi]) > longint'(l_hi) + longint'(step)) return "L[k_hi] above L_hi + w";
+    return "";
+  endfunction
+
+  // Cycles from the command to the end of the check: one word a cycle and four more, or two
+  // when the edges are out of order.
+  function int unsigned load_end();
+    return (k_lo > k_hi) ? 2 : k_hi - k_lo + 5;
+  endfunction
+
   // Interval X in 2.24 fixed point, extrapolated with the mean step outside k_lo to k_hi.
   function longint unsigned interval(int unsigned code);
     longint value;
@@ -189,6 +207,30 @@ function automatic cal_table cal_build_table(const ref int unsigned hist[CalBins
   result.fail_span = (result.span < span_low) || (result.span > span_max);
   result.pass = !result.fail_sat && !result.fail_total && !result.fail_span;
   return result;
+endfunction
+
+// Histogram that a source uniform over (T_ref, 2 T_ref] gives, to the nearest hit, on bins with
+// the given lower edges in femtoseconds. The cumulative count is rounded, so the total is 2^M.
+function automatic void cal_uniform_hist(const ref longint edge_fs[CalBins], input int unsigned m,
+                                         ref int unsigned hist[CalBins]);
+  longint unsigned full;
+  longint unsigned cum;
+  longint unsigned cum_prev;
+  longint          above;
+  full = 64'd1 << m;
+  cum_prev = 0;
+  for (int k = 0; k < CalBins; k++) begin
+    if (k == CalBins - 1) begin
+      cum = full;
+    end else begin
+      above = edge_fs[k+1] - TRefFs;
+      if (above < 0) above = 0;
+      if (above > TRefFs) above = TRefFs;
+      cum = (64'(above) * full + 64'(TRefFs / 2)) / 64'(TRefFs);
+    end
+    hist[k]  = 32'(cum - cum_prev);
+    cum_prev = cum;
+  end
 endfunction
 
 // Histogram recovered from table words read back at a given M. Returns 0 when a word is not a
@@ -441,7 +483,7 @@ typedef struct {
 class stream_check;
   string name;
   int unsigned fifo_depth;
-  int unsigned slack;  // pipeline cycles between a pop and room in the FIFO
+  int unsigned marker_max;  // markers that can be pending together
   stream_item_t expect_q[$];
   int unsigned lane_pos;  // events of the front group already matched
   longint unsigned groups_seen;
@@ -470,7 +512,7 @@ class stream_check;
   function new(string name_i, int unsigned fifo_depth_i);
     name = name_i;
     fifo_depth = fifo_depth_i;
-    slack = 4;
+    marker_max = 3;
     lane_pos = 0;
     groups_seen = 0;
     events_seen = 0;
@@ -682,7 +724,7 @@ class stream_check;
     end
     foreach (drop_group_cycle[i]) begin
       occupancy = held_high(drop_group_cycle[i]);
-      if (occupancy + drop_group_size[i] + 2 + slack <= fifo_depth) begin
+      if (occupancy + drop_group_size[i] + marker_max <= fifo_depth) begin
         fail($sformatf(
              "group of %0d events in cycle %0d dropped with at most %0d records held",
              drop_group_size[i],
@@ -693,7 +735,7 @@ class stream_check;
     end
     foreach (kept_group_cycle[i]) begin
       occupancy = held_low(kept_group_cycle[i]);
-      if (occupancy + kept_group_size[i] > fifo_depth + 1 + slack) begin
+      if (occupancy + kept_group_size[i] > fifo_depth) begin
         fail($sformatf(
              "group of %0d events in cycle %0d kept with at least %0d records held",
              kept_group_size[i],
