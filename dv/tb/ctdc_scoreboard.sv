@@ -50,7 +50,7 @@ module ctdc_scoreboard
   localparam longint Window = longint'(WindowLen);
   // A REBASE write whose setup phase is in cycle w is presented in cycle w, so the earliest
   // rebase cycle is w + 4.
-  localparam longint RebaseGap = 5;
+  localparam longint RebaseGap = 6;
 
   typedef struct {
     int     ch;

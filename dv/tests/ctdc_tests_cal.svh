@@ -157,6 +157,20 @@ task automatic ch_status(int c, output logic [31:0] status);
   u_apb.read(reg_ch_status(c), status);
 endtask
 
+// A table loaded through the window becomes valid only when its check ends.
+task automatic wait_load_checked(int c);
+  logic   [31:0] status;
+  longint        start;
+  start = cyc;
+  do begin
+    ch_status(c, status);
+    if (cyc > start + longint'(LoadCheckLimit) + 64) begin
+      tb_error($sformatf("channel %0d: loaded-table check still busy", c));
+      return;
+    end
+  end while (status[ChStatusCheckBusy]);
+endtask
+
 function automatic int unsigned st_state(logic [31:0] status);
   return 32'(status[StCalState+:3]);
 endfunction
@@ -715,7 +729,7 @@ task automatic cal_swaps_timed();
     lut_write_bank(0, !status[StActiveBank], table_next);
     sb_load(0, version + 1, table_next);
     u_apb.write(RegShadowLoaded, 1);
-    wait_cycles(4);
+    wait_load_checked(0);
     ch_status(0, status);
     if (!status[StShadowValid] || !status[StGainReady]) begin
       tb_error($sformatf("window-loaded table without reference not ready: 0x%08h", status));
@@ -782,14 +796,14 @@ task automatic cal_swaps_manual();
   lut_write_bank(0, !status[StActiveBank], other);
   sb_load(0, version + 2, other);
   u_apb.write(RegShadowLoaded, 1);
-  wait_cycles(4);
+  wait_load_checked(0);
   u_apb.write(RegSwap, 1);
   wait_cycles(4);
   ch_status(0, status);
   lut_write_bank(0, !status[StActiveBank], stored);
   sb_load(0, version + 3, stored);
   u_apb.write(RegShadowLoaded, 1);
-  wait_cycles(4);
+  wait_load_checked(0);
   ch_status(0, status);
   if (!status[StShadowValid] || status[StGainReady]) begin
     tb_error($sformatf("restored table with a reference must wait for its gain: 0x%08h", status));

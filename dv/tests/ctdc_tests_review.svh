@@ -295,7 +295,7 @@ task automatic restore_ref();
   u_apb.write(RegCtrl, 32'h1);
   lut_write_bank(0, 1'b1, saved);
   u_apb.write(RegShadowLoaded, 1);
-  wait_cycles(4);
+  wait_load_checked(0);
   ch_status(0, status);
   if (!status[StShadowValid] || status[StGainReady]) begin
     tb_error($sformatf("restore_ref: restored table must wait for its gain: 0x%08h", status));
