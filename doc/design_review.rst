@@ -162,3 +162,78 @@ Second review
        next cycle, because no conversion is then in flight. The 64-cycle wait
        stays for falls caused by TRIG_EN.
      - ``cal_holdoff``
+
+Register-file FIFO and loaded-table check
+-----------------------------------------
+
+Two later changes were reviewed from the requirements and the changed sections
+of the specification before their RTL was written: the stream FIFO moved into
+register-file banks with a registered read (F cases), and the check of a table
+loaded through the LUT window (C cases).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 9 27 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - With the read registered, the text counted room over the banks only and
+       left the size of the output buffer open. A model could not tell when
+       the first group drops under a stall, or when a beat frees room again.
+     - medium
+     - Room is the depth less every record held, read stage, buffer and
+       output register included. A beat frees one entry from the next cycle.
+     - ``stream``, ``stream_rebase``, formal ``ctdc_stream_fifo``
+   * - F2
+     - With three markers pending in the small build, a one-event group kept
+       beside them would write four records into three banks, if markers were
+       written alone only in cycles with no group.
+     - medium
+     - A pending gap marker, with the rebase behind it, is written on its own
+       once room for it and a full group exists, also in a cycle whose group
+       is dropped, so the limit of NumCh + 1 records a cycle never binds. The
+       limit is asserted and proved.
+     - ``stream_rebase``, ``rebase``, formal ``ctdc_stream_fifo``
+   * - C1
+     - SHADOW_LOADED on a channel whose shadow was already valid left it valid,
+       so a SWAP two cycles later was accepted while the check was using the
+       shadow port, and the old table passed unchecked.
+     - high
+     - An accepted SHADOW_LOADED clears SHADOW_VALID and GAIN_READY and
+       returns a Ready channel to Idle. The LUT asserts that no swap happens
+       while a check runs.
+     - ``load_meet``
+   * - C2
+     - A SHADOW_LOADED and the scheduler could pick the same channel in the
+       same cycle, since CHECK_BUSY rises one cycle later. A passing check
+       could then mark a table valid during a collection.
+     - medium
+     - The command wins. The scheduler skips a channel from the cycle the
+       command is decoded until its check ends. The LUT asserts that no
+       calibration start or engine write reaches a bank under check.
+     - ``load_meet`` (scheduler skip), LUT assertions in every run
+   * - C3
+     - SHADOW_LOADED before INIT_DONE, or on a bank never loaded, gave an
+       outcome that depended on RAM and edge registers that are not reset.
+     - medium
+     - The command is refused before INIT_DONE. The edge registers of bank 1
+       reset to k_lo = 2,047 and k_hi = 0, so a bank never loaded fails.
+     - ``load_meet``
+   * - C4
+     - CAL_STATE during and after a check was not defined, so it was unclear
+       whether the scheduler would calibrate over a passed loaded table.
+     - low
+     - CAL_STATE reads Idle during the check. A passed table puts the channel
+       in Ready, which the scheduler skips. A failed one leaves it Idle.
+     - ``load_good``, ``load_bad``
+   * - C5
+     - The cycle relation between CHECK_BUSY falling and SHADOW_VALID or
+       LOAD_FAIL rising was not stated, nor the exact end of a check.
+     - low
+     - The end cycle is E = T + n + 4 for a span of n words (T + 2 when
+       k_lo > k_hi), and CHECK_BUSY reads 0 in the cycle the result is set.
+     - ``load_good``, ``load_bad``, ``load_meet``

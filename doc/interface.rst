@@ -380,7 +380,10 @@ when k_lo > k_hi, so never later than the bound of cycle T + 2,060. In cycle E
 ``CHECK_BUSY`` reads 0, and a table that passes already has ``SHADOW_VALID``
 set. A table that fails leaves ``SHADOW_VALID`` clear and has the sticky
 ``CH_STATUS.LOAD_FAIL`` and ``IRQ_STATUS.LOAD_FAIL`` set in cycle E. A SWAP of
-the channel is then refused as for any invalid shadow.
+the channel is then refused as for any invalid shadow. After a pass
+``CAL_STATE`` reads Ready and the scheduler skips the channel until the table
+is swapped in. After a failure it reads Idle, so the channel can be calibrated
+again.
 
 While its check runs a channel is not selected for calibration, and LUT_DATA or
 EDGE accesses to its shadow bank and a further SHADOW_LOADED command for it are
