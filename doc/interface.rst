@@ -818,6 +818,7 @@ These accesses end with PSLVERR and have no effect:
 * a LUT_DATA or EDGE write to the active bank
 * a LUT_DATA or EDGE access to the shadow bank while the channel is in Drain,
   Collect, Scan or Settle
+* a SHADOW_LOADED command before ``STATUS.INIT_DONE``
 * a SHADOW_LOADED command for a channel in Drain, Collect, Scan or Settle
 * a LUT_DATA or EDGE access to the shadow bank of a channel whose loaded-table
   check runs, and a SHADOW_LOADED command naming such a channel (then no

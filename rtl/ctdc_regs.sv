@@ -202,7 +202,7 @@ module ctdc_regs
     end else if (req_q.write) begin
       case (sel)
         RegSwap:         refused = |(cmd[NumCh-1:0] & ~swap_ok);
-        RegShadowLoaded: refused = |(cmd[NumCh-1:0] & busy);
+        RegShadowLoaded: refused = !init_done_i || |(cmd[NumCh-1:0] & busy);
         RegRebase:       refused = rebase_busy;
         default:         refused = 1'b0;
       endcase

@@ -413,9 +413,9 @@ task automatic test_reset();
     rst_ni = 1'b1;
     do @(posedge clk); while (high_edges != 1);
 
-    // setup phase in cycle 0
+    // setup phase in cycle 0, answered after the one wait state of every transfer
     u_apb.read(RegId, value);
-    if (value != BlockId || u_apb.last_setup_cycle != 0 || u_apb.last_waits != 0) begin
+    if (value != BlockId || u_apb.last_setup_cycle != 0 || u_apb.last_waits != 1) begin
       tb_error($sformatf(
                "ID 0x%08h in setup cycle %0d with %0d waits",
                value,
