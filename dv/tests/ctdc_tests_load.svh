@@ -4,14 +4,14 @@
 /* verilator lint_off UNUSEDSIGNAL */
 
 // LOAD WATCH
-// The setup cycle of every APB transfer is taken from the pins, and so are the version and
-// count of each channel's events on tp_o.
-// A read with its setup phase in cycle n returns the value of cycle n + 1, and a write in that
-// transfer is accepted as a command in cycle n + 2.
+// The setup and ready cycles of every APB transfer are taken from the pins, and so are the
+// version and count of each channel's events on tp_o.
+// A read with its setup phase in cycle n returns the value of cycle n + 1, and a command is
+// accepted in the cycle in which PREADY ends its write.
 localparam longint LoadReadLag = 1;
-localparam longint LoadAcceptLag = 2;
 
 longint load_setup_seen = -1;
+longint load_ready_seen = -1;  // cycle of the last PREADY
 bit load_end_exact = 1'b0;  // alternates the end cycle sampled in load_wait
 bit load_traffic = 1'b0;
 logic [NumCh-1:0] load_traffic_mask = '0;
@@ -22,6 +22,7 @@ longint load_arm_first = -1;  // first cycle it was seen high
 
 always @(posedge clk) begin
   if (psel === 1'b1 && penable === 1'b0) load_setup_seen = cyc;
+  if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1) load_ready_seen = cyc;
   if (load_traffic && cyc >= 0) begin
     for (int c = 0; c < NumCh; c++) begin
       if (load_traffic_mask[c] && trig_arm[c] && u_macro.trig_q[c].size() == 0) begin
@@ -141,7 +142,7 @@ endtask
 // Writes SHADOW_LOADED and returns the cycle in which the command was accepted.
 task automatic load_mark(logic [NumCh-1:0] mask, output longint accepted);
   u_apb.write(RegShadowLoaded, 32'(mask));
-  accepted = load_setup_seen + LoadAcceptLag;
+  accepted = load_ready_seen;
 endtask
 
 // Follows a check through CH_STATUS. CHECK_BUSY must read 1 from T + 1 to E - 1 with no result,
@@ -542,7 +543,7 @@ task automatic load_meet();
   // Commands naming the checking channel
   u_apb.write(RegShadowLoaded, 32'h1 << c, 4'hF, 1'b1);
   u_apb.write(RegShadowLoaded, (32'h1 << c) | (32'h1 << d), 4'hF, 1'b1);
-  other_mark = load_setup_seen;
+  other_mark = load_ready_seen;
   u_apb.write(RegSwap, 32'h1 << c, 4'hF, 1'b1);
   ch_status(c, status);
   if (st_version(status) != version || status[StActiveBank] != active) begin
