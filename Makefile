@@ -10,13 +10,15 @@ SMALL      := -GNumCh=2 -GNumEng=1
 VLT_WAIVE  := rtl/lint/ctdc.vlt
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test test-long coverage formal mutants mutants-draw synth pnr clean
+.PHONY: all ci lint elab test test-long coverage formal mutants mutants-draw synth pnr gate clean
 
 all: lint elab test
 
 # Units whose own tests pass take part in the mutant run.
 MUTANT_UNITS ?= ingress,lut,drift,merge,hist,cdf,seq
 
+# The CI regression is the coverage run.
+ci: COVERAGE = 1
 ci: lint elab test formal mutants
 
 # LINT
@@ -32,14 +34,14 @@ elab:
 
 # SIMULATION
 test:
-	bash scripts/regress.sh $(BUILD)/sim dv/tests/regress.list dv/tests/regress_b.list
+	bash scripts/regress.sh $(if $(filter 1,$(COVERAGE)),--coverage) $(BUILD)/sim dv/tests/regress.list dv/tests/regress_b.list
 
 test-long:
 	RUN_TIMEOUT=4000 bash scripts/regress.sh $(BUILD)/sim-long dv/tests/regress_long.list
 
 # COVERAGE
 coverage:
-	bash scripts/coverage.sh $(BUILD)/coverage
+	bash scripts/regress.sh --coverage $(BUILD)/coverage dv/tests/regress.list dv/tests/regress_b.list
 
 # FORMAL
 formal:
@@ -54,10 +56,14 @@ mutants-draw:
 
 # SYNTHESIS AND LAYOUT
 synth:
-	bash syn/run.sh synth $(BUILD)/syn
+	bash syn/run.sh synth $(BUILD)/syn "$(UNIT)" "$(BUILD_SIZE)"
 
 pnr:
-	bash syn/run.sh pnr $(BUILD)/syn
+	bash syn/run.sh pnr $(BUILD)/pnr "$(UNIT)" "$(BUILD_SIZE)"
+
+# GATE-LEVEL SIMULATION
+gate:
+	bash dv/gate/run.sh $(BUILD)/gate $(BUILD)/syn/results/asap7/ctdc_top_small/base/1_2_yosys.v
 
 clean:
 	rm -rf $(BUILD)

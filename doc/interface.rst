@@ -366,15 +366,32 @@ passes when all of these hold:
   without a step down
 * L[k_hi] <= L_hi + w, so the extension above the span does the same
 
-The sums are taken without wrap. A command accepted in cycle T sets
-``CH_STATUS.CHECK_BUSY`` from cycle T + 1, and the check ends no later than
-cycle T + 2,060. A table that passes sets ``SHADOW_VALID`` when the check ends.
-A table that fails leaves ``SHADOW_VALID`` clear, sets the sticky
-``CH_STATUS.LOAD_FAIL`` and raises the LOAD_FAIL interrupt, and a SWAP of the
-channel is then refused as for any invalid shadow. While its check runs a
-channel is not selected for calibration, and LUT_DATA or EDGE accesses to its
-shadow bank and a further SHADOW_LOADED command for it are refused. Its active
-bank stays readable through the window. A reset discards a check in progress.
+The sums are taken without wrap. Every channel has its own check, so a command
+may name several channels.
+
+Below, T is the cycle in which ``pready_o`` ends an accepted SHADOW_LOADED
+write. From cycle T + 1 the channel reads ``SHADOW_VALID`` and
+``GAIN_READY`` clear, ``CH_STATUS.CHECK_BUSY`` set and ``CAL_STATE`` Idle, so a
+table that was already valid or Ready is checked again and cannot be swapped
+while the check runs.
+
+With n = k_hi - k_lo + 1 the check ends in cycle E = T + n + 4, or E = T + 2
+when k_lo > k_hi, so never later than the bound of cycle T + 2,060. In cycle E
+``CHECK_BUSY`` reads 0, and a table that passes already has ``SHADOW_VALID``
+set. A table that fails leaves ``SHADOW_VALID`` clear and has the sticky
+``CH_STATUS.LOAD_FAIL`` and ``IRQ_STATUS.LOAD_FAIL`` set in cycle E. A SWAP of
+the channel is then refused as for any invalid shadow. After a pass
+``CAL_STATE`` reads Ready and the scheduler skips the channel until the table
+is swapped in. After a failure it reads Idle, so the channel can be calibrated
+again.
+
+While its check runs a channel is not selected for calibration, and LUT_DATA or
+EDGE accesses to its shadow bank and a further SHADOW_LOADED command for it are
+refused. Its active bank stays readable through the window. A SHADOW_LOADED
+command before ``STATUS.INIT_DONE`` is refused. After reset the edge registers
+of bank 1 hold k_lo = 2047, k_hi = 0 and zero in the other fields, so a check of
+a bank that was never loaded fails whatever its RAM holds. A reset discards a
+check in progress.
 
 Drift tracking
 --------------
@@ -447,26 +464,29 @@ interrupt is raised, and a gap marker becomes pending. While a gap marker is
 pending, every further dropped group adds its size to the marker's count and
 gives the marker its last timestamp.
 
-A pending gap marker is written in the same cycle as the next group that is
-kept, ahead of it, or on its own once the FIFO has room for the marker and a
-full group of NumCh records. A run of dropped groups with no kept event or
-rebase marker between them is therefore logged as one gap marker. A pending
-rebase marker is written as soon as the markers ahead of it have been written
-and it fits. Records leave in the order of the events they describe, so the
-stream is nondecreasing in time between rebase markers. The trigger-position
-bus never waits for the FIFO. With ``axis_tready_i`` held high, no group is
-ever dropped.
+A pending gap marker is written ahead of the next group that is kept. It is
+also written on its own in any cycle that starts with room for the marker and
+a full group of NumCh records, even when that cycle's group is dropped. A run
+of dropped groups with no kept event or rebase marker between them is
+therefore logged as one gap marker. A pending rebase marker is written as soon
+as the markers ahead of it have been written and it fits. Records leave in the
+order of the events they describe, so the stream is nondecreasing in time
+between rebase markers. The trigger-position bus never waits for the FIFO.
+With ``axis_tready_i`` held high, no group is ever dropped.
 
-Room is counted as the free entries at the start of the cycle, at most NumCh +
-1 records are written in one cycle, and the AXI4-Stream output register holds
-one record beyond the FIFO depth.
+Room is the FIFO depth less every record the FIFO holds, the one in the
+AXI4-Stream output register included, counted at the start of the cycle. A
+beat accepted in cycle n frees one record of room from cycle n + 1. At most
+NumCh + 1 records are written in one cycle. Two or more markers are pending
+only while the room is at most NumCh + 1, so the markers and a group that fit
+the room never exceed that.
 
 Rebase
 ------
 
 Loading the cycle counter or applying a new offset is a rebase. Software
 stages the new values (CNT_LOAD, OFFSET) and writes REBASE. The block then
-picks the first cycle T with T >= w + 5, where w is the setup cycle of the
+picks the first cycle T with T >= w + 6, where w is the setup cycle of the
 REBASE write, in which no event is presented on ``tp_o``. In cycle T:
 
 * a counter load makes ``cycle_o`` equal the loaded value in cycle T
@@ -512,15 +532,47 @@ Registers
 APB4 timing
 ~~~~~~~~~~~
 
-The block samples the setup phase and answers in the first access cycle with
-no wait state, except for LUT_DATA and the EDGE registers, which hold
-``pready_o`` low until the window access has been done. A write takes effect
-at the rising edge that ends the setup phase. A read returns the value the
-register had in the setup cycle. ``pslverr_o`` is set with ``pready_o`` for
-an unmapped address, a write to a read-only register, and a refused access. A
-refused or erroring write changes nothing. ``pprot_i`` is ignored. Byte lanes
-with ``pstrb_i`` low are left unchanged on writable registers and count as
-zero on W1C and command registers. Reads of write-only registers return 0.
+The block registers the setup phase and decodes the access from those flops in
+the first access cycle, so every transfer has at least one wait state. With
+the setup phase in cycle n (``psel_i`` high, ``penable_i`` low), a transfer to
+any register other than LUT_DATA and EDGE_KLO to EDGE_STEP runs as follows.
+
+========= ====================================================================
+Cycle     What happens
+========= ====================================================================
+n         setup phase, sampled at the rising edge that ends it
+n + 1     first access cycle, with ``pready_o`` low; the access is decoded and
+          checked against the state of this cycle
+n + 2     ``pready_o`` is high for this cycle only, with ``pslverr_o`` and
+          ``prdata_o``; a write holds its new value and a command is accepted
+========= ====================================================================
+
+A write takes effect at the rising edge that ends cycle n + 1, so the
+register reads its new value from cycle n + 2. A read returns the value the
+register had in cycle n + 1. In particular:
+
+* CNT_LO returns ``cycle_o`` of cycle n + 1, and the same read latches bits
+  47:32 of that value into CNT_HI, which reads it from cycle n + 2.
+* A write to an RC counter leaves it holding the increments of cycle n + 1
+  only.
+* A W1C write of a bit in IRQ_STATUS or CH_STATUS and a hardware set of that
+  bit in cycle n + 1 leave the bit set.
+* Refusals are decided on the state of cycle n + 1 (CAL_STATE, CHECK_BUSY,
+  SHADOW_VALID, GAIN_READY, REBASE_BUSY, INIT_DONE, LUT_SEL).
+
+LUT_DATA and EDGE_KLO to EDGE_STEP are checked in cycle n + 1 as well, and a
+refused access is answered in cycle n + 2. An accepted access sends its window
+request in cycle n + 2 and holds it until the LUT acknowledges it, and
+``pready_o`` rises in the cycle after the acknowledge, so such a transfer has
+at least two wait states. A read returns the word of the acknowledge cycle. A
+partly strobed write takes two window accesses. EDGE_VREF is answered like a
+plain register.
+
+``pslverr_o`` is set with ``pready_o`` for an unmapped address, a write to a
+read-only register, and a refused access. A refused or erroring write changes
+nothing. ``pprot_i`` is ignored. Byte lanes with ``pstrb_i`` low are left
+unchanged on writable registers and count as zero on W1C and command
+registers. Reads of write-only registers return 0.
 
 Map
 ~~~
@@ -665,7 +717,7 @@ Widths of per-channel fields are NumCh bits, bit c for channel c.
      - CNT_LO
      - RO
      - 
-     - [31:0] ``cycle_o`` in the setup cycle; the read latches [47:32] into CNT_HI
+     - [31:0] ``cycle_o`` in the first access cycle; the read latches [47:32] into CNT_HI
    * - 0x06C
      - CNT_HI
      - RO
@@ -766,6 +818,7 @@ These accesses end with PSLVERR and have no effect:
 * a LUT_DATA or EDGE write to the active bank
 * a LUT_DATA or EDGE access to the shadow bank while the channel is in Drain,
   Collect, Scan or Settle
+* a SHADOW_LOADED command before ``STATUS.INIT_DONE``
 * a SHADOW_LOADED command for a channel in Drain, Collect, Scan or Settle
 * a LUT_DATA or EDGE access to the shadow bank of a channel whose loaded-table
   check runs, and a SHADOW_LOADED command naming such a channel (then no
@@ -796,7 +849,7 @@ Where requests meet
    * - W1C of an IRQ_STATUS or CH_STATUS bit and a hardware set of it
      - the bit stays set
    * - APB write of TRIG_EN, CAL_EN, HOLDOFF, M and the logic that uses them
-     - the new value is used from the next cycle; M, BIN_SHIFT and CAL_TIMEOUT are sampled at the start of a collection, SPAN_MIN and SPAN_MAX at the start of its scan, and HOLDOFF in cycle A + 1 for a trigger result presented in cycle A
+     - the new value is used from the cycle in which ``pready_o`` rises; M, BIN_SHIFT and CAL_TIMEOUT are sampled at the start of a collection, SPAN_MIN and SPAN_MAX at the start of its scan, and HOLDOFF in cycle A + 1 for a trigger result presented in cycle A
    * - CAL_EN cleared during a calibration
      - the calibration runs to its end; the channel is not visited again
    * - swap and a lookup on the channel
@@ -816,7 +869,7 @@ Where requests meet
    * - REBASE while a rebase marker is pending
      - refused
    * - counter load and CNT_LO read
-     - the read returns the value of the setup cycle
+     - the read returns the value of the first access cycle
 
 Errors
 ------
