@@ -149,6 +149,35 @@ module ctdc_lut_order_checks
                && (code_q[LutStages-1] > last_code_q || lane_o.x <= last_x_q))
 endmodule
 
+// NOMINAL FILL
+module ctdc_lut_fill_checks
+  import ctdc_pkg::*;
+#(
+    parameter lut_edge_t Edge = '0
+) (
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      init_done_q,
+    input code_t     fill_addr_q,
+    input lut_word_t fill_data
+);
+  `include "ctdc_assert.svh"
+
+  code_t     prev_addr_q;
+  lut_word_t prev_data_q;
+
+  always_ff @(posedge clk_i) begin
+    prev_addr_q <= fill_addr_q;
+    prev_data_q <= fill_data;
+  end
+
+  `CTDC_ASSERT(FillOrder_A, !init_done_q && fill_addr_q != '0
+               |-> fill_addr_q == prev_addr_q + 1'b1 && fill_data >= prev_data_q)
+  `CTDC_ASSERT(FillEdges_A, !init_done_q
+               |-> (fill_addr_q != Edge.k_lo || fill_data == Edge.l_lo)
+               && (fill_addr_q != Edge.k_hi || fill_data == Edge.l_hi))
+endmodule
+
 // ARMING
 module ctdc_arm_checks
   import ctdc_pkg::*;
@@ -440,6 +469,7 @@ bind ctdc_sort ctdc_sort_checks #(.NumLanes(NumLanes)) u_sort_checks (.*);
 bind ctdc_hist ctdc_hist_checks u_hist_checks (.*);
 bind ctdc_cdf ctdc_cdf_checks u_cdf_checks (.*);
 bind ctdc_lut_channel ctdc_lut_order_checks u_lut_order_checks (.*);
+bind ctdc_lut ctdc_lut_fill_checks #(.Edge(NomEdge)) u_lut_fill_checks (.*);
 bind ctdc_top ctdc_path_checks #(.NumCh(NumCh)) u_path_checks (
     .clk_i    (clk_i),
     .rst_ni   (rst_n),

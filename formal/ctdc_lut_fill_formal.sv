@@ -16,6 +16,8 @@ module ctdc_lut_fill_formal
   logic           [NumCh-1:0]   active_bank;
   ver_t           [NumCh-1:0]   version;
   logic           [NumCh-1:0]   shadow_valid;
+  logic           [NumCh-1:0]   check_busy;
+  logic           [NumCh-1:0]   check_fail;
   logic                         win_ack;
   lut_word_t                    win_rdata;
 
@@ -40,6 +42,8 @@ module ctdc_lut_fill_formal
       .active_bank_o  (active_bank),
       .version_o      (version),
       .shadow_valid_o (shadow_valid),
+      .check_busy_o   (check_busy),
+      .check_fail_o   (check_fail),
       .win_req_i      ('0),
       .win_ack_o      (win_ack),
       .win_rdata_o    (win_rdata)

@@ -18,7 +18,6 @@ module ctdc_lut_order_formal
     input lut_edge_t       cal_bounds_i,
     input logic            cal_start_i,
     input logic            swap_req_i,
-    input logic            shadow_loaded_i,
     input lut_window_req_t win_req_i,
     input logic            win_sel_i
 );
@@ -34,11 +33,15 @@ module ctdc_lut_order_formal
   assign lookup_high = '{valid: lookup_i, ovf: 1'b0, code: code_i + 1'b1};
 
   // COPIES
+  // No copy starts a check of a loaded table, which would read its own free RAM and could leave
+  // the copies with different shadow states. Swaps still come from calibration results.
   for (genvar copy = 0; copy < 2; copy++) begin : gen_copy
     logic           swap;
     logic           active_bank;
     ver_t           version;
     logic           shadow_valid;
+    logic           check_busy;
+    logic           check_fail;
     logic           win_issue;
     lut_word_t      win_rdata;
     interval_lane_t lane;
@@ -63,10 +66,12 @@ module ctdc_lut_order_formal
         .cal_start_i    (cal_start_i),
         .swap_req_i     (swap_req_i),
         .swap_o         (swap),
-        .shadow_loaded_i(shadow_loaded_i),
+        .shadow_loaded_i(1'b0),
         .active_bank_o  (active_bank),
         .version_o      (version),
         .shadow_valid_o (shadow_valid),
+        .check_busy_o   (check_busy),
+        .check_fail_o   (check_fail),
         .win_req_i      (win_req_i),
         .win_sel_i      (win_sel_i),
         .win_issue_o    (win_issue),
@@ -183,6 +188,7 @@ module ctdc_lut_order_formal
       assert (gen_copy[0].u_channel.bank_q == gen_copy[1].u_channel.bank_q);
       assert (gen_copy[0].u_channel.edge_q == gen_copy[1].u_channel.edge_q);
       assert (gen_copy[0].u_channel.shadow_valid_q == gen_copy[1].u_channel.shadow_valid_q);
+      assert (!gen_copy[0].check_busy && !gen_copy[1].check_busy);
       assert (gen_copy[0].u_channel.read_valid_q == gen_copy[1].u_channel.read_valid_q);
       assert (gen_copy[0].u_channel.mul_valid_q == gen_copy[1].u_channel.mul_valid_q);
       if (gen_copy[0].u_channel.mul_valid_q) begin

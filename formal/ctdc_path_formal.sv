@@ -49,6 +49,8 @@ module ctdc_path_formal
   logic           [NumCh-1:0]      active_bank;
   ver_t           [NumCh-1:0]      version;
   logic           [NumCh-1:0]      shadow_valid;
+  logic           [NumCh-1:0]      check_busy;
+  logic           [NumCh-1:0]      check_fail;
   logic                            win_ack;
   lut_word_t                       win_rdata;
   logic                            mon_strobe;
@@ -103,6 +105,8 @@ module ctdc_path_formal
       .active_bank_o  (active_bank),
       .version_o      (version),
       .shadow_valid_o (shadow_valid),
+      .check_busy_o   (check_busy),
+      .check_fail_o   (check_fail),
       .win_req_i      (win_req_i),
       .win_ack_o      (win_ack),
       .win_rdata_o    (win_rdata)
@@ -211,22 +215,21 @@ module ctdc_path_formal
     return ok;
   endfunction
 
-  function automatic int unsigned count_frac(frac_lane_t [NumCh-1:0] lanes, logic [NumCh-1:0] valid,
-                                             int unsigned c);
+  function automatic int unsigned count_frac(frac_lane_t [NumCh-1:0] lanes, int unsigned c);
     int unsigned count;
     count = 0;
     for (int unsigned x = 0; x < NumCh; x++) begin
-      count += int'(valid[x] && 32'(lanes[x].ch) == c);
+      count += int'(lanes[x].valid && 32'(lanes[x].ch) == c);
     end
     return count;
   endfunction
 
-  function automatic logic frac_match(frac_lane_t [NumCh-1:0] lanes, logic [NumCh-1:0] valid,
-                                      logic [NumCh-1:0] ovf, ver_t [NumCh-1:0] ver);
+  function automatic logic frac_match(frac_lane_t [NumCh-1:0] lanes, logic [NumCh-1:0] ovf,
+                                      ver_t [NumCh-1:0] ver);
     logic ok;
     ok = 1'b1;
     for (int unsigned x = 0; x < NumCh; x++) begin
-      if (valid[x]) begin
+      if (lanes[x].valid) begin
         ok &= 32'(lanes[x].ch) < NumCh;
         for (int unsigned c = 0; c < NumCh; c++) begin
           if (32'(lanes[x].ch) == c) begin
@@ -300,12 +303,10 @@ module ctdc_path_formal
           assert (u_drift.gen_lane[c].u_gain_mul.tag4_q.ver == expect_ver_q[6][c]);
         end
         for (int unsigned l = 0; l < Levels; l++) begin
-          assert (count_frac(u_merge.u_sort.lane_q[l], u_merge.u_sort.valid_q[l], c)
-                  == int'(expect_q[SortFirst+l][c]));
+          assert (count_frac(u_merge.u_sort.level_in[l+1], c) == int'(expect_q[SortFirst+l][c]));
         end
         for (int unsigned p = 0; p < PadStages; p++) begin
-          assert (count_frac(u_merge.pad_q[p], u_merge.pad_valid_q[p], c)
-                  == int'(expect_q[PadFirst+p][c]));
+          assert (count_frac(u_merge.pad_in[p+1], c) == int'(expect_q[PadFirst+p][c]));
         end
       end
     end
@@ -314,12 +315,11 @@ module ctdc_path_formal
   always_comb begin
     if (rst_ni) begin
       for (int unsigned l = 0; l < Levels; l++) begin
-        assert (frac_match(u_merge.u_sort.lane_q[l], u_merge.u_sort.valid_q[l],
-                           expect_ovf_q[SortFirst+l], expect_ver_q[SortFirst+l]));
+        assert (frac_match(u_merge.u_sort.level_in[l+1], expect_ovf_q[SortFirst+l],
+                           expect_ver_q[SortFirst+l]));
       end
       for (int unsigned p = 0; p < PadStages; p++) begin
-        assert (frac_match(u_merge.pad_q[p], u_merge.pad_valid_q[p], expect_ovf_q[PadFirst+p],
-                           expect_ver_q[PadFirst+p]));
+        assert (frac_match(u_merge.pad_in[p+1], expect_ovf_q[PadFirst+p], expect_ver_q[PadFirst+p]));
       end
     end
   end

@@ -36,7 +36,8 @@ done
 
 # MUTANT EQUIVALENCE
 # Each formal/eqy/<id>.eqy compares the unit with the mutant of that row of the mutant table,
-# applied to a copy of its file. A row whose old text is gone from its line fails.
+# applied to a copy of its file. A row whose old text is on no line, or on several when its
+# own line has moved, fails.
 for eqy_file in "$root"/formal/eqy/*.eqy; do
   id=$(basename "$eqy_file" .eqy)
   start=$SECONDS
@@ -56,7 +57,11 @@ for text in open(table):
     path, line, old, new = fields[2], int(fields[3]), fields[5], fields[6]
     lines = open(os.path.join(root, path)).readlines()
     if line > len(lines) or old not in lines[line - 1]:
-        sys.exit(f"{wanted}: '{old}' not on {path}:{line}")
+        found = [n for n, text in enumerate(lines, 1) if old in text]
+        if len(found) != 1:
+            sys.exit(f"{wanted}: '{old}' not on {path}:{line}")
+        print(f"{wanted}: '{old}' found on {path}:{found[0]}, the table says {line}")
+        line = found[0]
     lines[line - 1] = lines[line - 1].replace(old, new, 1)
     open(os.path.join(target, os.path.basename(path)), "w").writelines(lines)
     sys.exit(0)
