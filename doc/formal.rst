@@ -58,7 +58,7 @@ with NumCh = 1. The nominal fill proof runs ``ctdc_lut`` with one channel.
 Results
 -------
 
-All twelve proofs and both equivalence checks pass. The table gives the
+All thirteen proofs and both equivalence checks pass. The table gives the
 result and the wall time of one run of ``make formal`` on the shared machine
 with 2 cores for the checks. The ``ctdc_path`` proof also carries every
 assertion of the ingress harness, which it instantiates.
@@ -74,6 +74,9 @@ Table words written in address order                         ctdc_cdf         ct
 Nominal fill: addresses in order from 0, words nondecreasing ctdc_lut         ctdc_lut_fill         smtbmc yices k = 3        PASS   ``TableMonotone`` covers engine tables only
 Nominal fill: L_lo = L[k_lo], L_hi = L[k_hi], k_lo <= k_hi   ctdc_lut         ctdc_lut_fill         smtbmc yices k = 3        PASS   none
 Interval X of code k at most that of k + 1                   ctdc_lut_channel ctdc_lut_order        smtbmc yices k = 4        PASS   ``IntervalOrder_A``
+Loaded-table check passes only if k_lo <= k_hi               ctdc_lut_check   ctdc_lut_check        smtbmc yices k = 3        PASS   ``ReadInSpan``, load tests
+... and words of the span nondecreasing                      ctdc_lut_check   ctdc_lut_check        smtbmc yices k = 3        PASS   load tests
+... and L_lo <= L[k_lo] + w, L[k_hi] <= L_hi + w             ctdc_lut_check   ctdc_lut_check        smtbmc yices k = 3        PASS   load tests
 Product of distance 0 is 0                                   expression       ctdc_lut_product_zero smtbmc yices comb.        PASS   none
 Product of distance d + 1 is one step more                   expression       ctdc_lut_product_step smtbmc yices comb.        PASS   none
 Accepted trigger released once, in S + 57                    ctdc_ingress     ctdc_ingress          smtbmc yices k = 4        PASS   ``ReleaseOnce_A``, ``ReleaseOnTime_A``, ``OneRelease_A``
@@ -147,6 +150,9 @@ lut_order        The two words read stand for one valid table (below)           
 lut_order        No SHADOW_LOADED                                                The check would read each copy's own free RAM
 lut_order        Product cut and tied to its operands                            Proved in ``ctdc_lut_product_*``, see Method
 lut_fill         No lookup, window, engine or swap input                         Held off by the block until initialization ends
+lut_check        A start only while no check runs                                Sequencer contract, asserted as ``StartWhenIdle``
+lut_check        Edges held while the check runs                                 Window refuses edge writes, asserted as ``EdgesHeld``
+lut_check        The words read are the table                                    Window and engine keep off the shadow bank while the check runs
 ================ =============================================================== ==============================================================
 
 The ingress harness needs no assumption beyond reset. Macro results, tags,
@@ -174,9 +180,12 @@ Coverage of the invariants
   the lookup, with the extrapolation below and above the span and the clamps
   at 0 and 2^26 - 1, never decreases from one code to the next. The edges and
   the bank are taken with the address, so this holds for lookups on either
-  side of a swap. The nominal table meets the conditions (``ctdc_lut_fill``).
-  Engine tables have nondecreasing words (``ctdc_cdf``). Overflow lookups give
-  X = 0 by design and are left out.
+  side of a swap. The nominal table meets the conditions (``ctdc_lut_fill``),
+  and so does every loaded table that passes the check, which reads exactly
+  the words of the span (``ctdc_lut_check``, one probe code held for the
+  trace, a cover run reaches a pass with the probe in the span). Engine tables
+  have nondecreasing words (``ctdc_cdf``). Overflow lookups give X = 0 by
+  design and are left out.
 * One timestamp per accepted trigger. Each trigger the ingress accepts leaves
   on ``tp_o`` exactly once, in S + 72, in a lane of its own channel with its
   overflow flag and the table version of its release cycle, and no other lane
@@ -195,9 +204,9 @@ Not covered by proofs:
   L_hi = L[k_hi] on a passing result), and that the RAM holds the words the
   scan wrote until the swap. Simulation compares engine tables and edges with
   the reference model.
-* Tables loaded through the window: that a pass of the loaded-table check
-  (``ctdc_lut_check``) implies the conditions above. The check is covered by
-  the load tests only.
+* That the shadow RAM and edges keep a checked table unchanged until it is
+  swapped in. The sequencer's refusals and the clearing of SHADOW_VALID on a
+  window write are covered by the load and register tests.
 * That the 27-bit extrapolation product never wraps, which follows from its
   11-bit and 16-bit operands.
 * Calibration routing, the cycle counter, the drift gain arithmetic, the
@@ -234,8 +243,9 @@ We checked that the proofs can fail. Thirteen one-line faults, applied to
 copies of the RTL (among them a dropped forward in the histogram, a
 write-row select off by one bank in the FIFO, a reversed sort compare and a
 63-cycle arm gap), each turned their proof into a failure. For the newer
-proofs seven more did the same: a gain stage skipped and a lane tagged with
+proofs ten more did the same: a gain stage skipped and a lane tagged with
 the wrong channel (``ctdc_path``), a below-span compare that includes k_lo,
 the extrapolation sign swapped and the k_lo <= k_hi condition dropped
-(``ctdc_lut_order``), and a fill word forced to 0 at the top and an L_lo taken
-one code late (``ctdc_lut_fill``).
+(``ctdc_lut_order``), a fill word forced to 0 at the top and an L_lo taken
+one code late (``ctdc_lut_fill``), and in the check a reversed order compare,
+a reversed upper-join compare and an address step of two (``ctdc_lut_check``).
