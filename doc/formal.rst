@@ -74,7 +74,7 @@ Table words written in address order                         ctdc_cdf         ct
 Nominal fill: addresses in order from 0, words nondecreasing ctdc_lut         ctdc_lut_fill         smtbmc yices k = 3        PASS   ``TableMonotone`` covers engine tables only
 Nominal fill: L_lo = L[k_lo], L_hi = L[k_hi], k_lo <= k_hi   ctdc_lut         ctdc_lut_fill         smtbmc yices k = 3        PASS   none
 Interval X of code k at most that of k + 1                   ctdc_lut_channel ctdc_lut_order        smtbmc yices k = 4        PASS   ``IntervalOrder_A``
-Loaded-table check passes only if k_lo <= k_hi               ctdc_lut_check   ctdc_lut_check        smtbmc yices k = 3        PASS   ``ReadInSpan``, load tests
+Loaded-table check passes only if k_lo <= k_hi               ctdc_lut_check   ctdc_lut_check        smtbmc yices k = 3        PASS   load tests
 ... and words of the span nondecreasing                      ctdc_lut_check   ctdc_lut_check        smtbmc yices k = 3        PASS   load tests
 ... and L_lo <= L[k_lo] + w, L[k_hi] <= L_hi + w             ctdc_lut_check   ctdc_lut_check        smtbmc yices k = 3        PASS   load tests
 Product of distance 0 is 0                                   expression       ctdc_lut_product_zero smtbmc yices comb.        PASS   none
