@@ -74,9 +74,9 @@ Table words written in address order                         ctdc_cdf         ct
 Nominal fill: addresses in order from 0, words nondecreasing ctdc_lut         ctdc_lut_fill         smtbmc yices k = 3        PASS   ``TableMonotone`` covers engine tables only
 Nominal fill: L_lo = L[k_lo], L_hi = L[k_hi], k_lo <= k_hi   ctdc_lut         ctdc_lut_fill         smtbmc yices k = 3        PASS   none
 Interval X of code k at most that of k + 1                   ctdc_lut_channel ctdc_lut_order        smtbmc yices k = 4        PASS   ``IntervalOrder_A``
-Loaded-table check passes only if k_lo <= k_hi               ctdc_lut_check   ctdc_lut_check        smtbmc yices k = 3        PASS   load tests
-... and words of the span nondecreasing                      ctdc_lut_check   ctdc_lut_check        smtbmc yices k = 3        PASS   load tests
-... and L_lo <= L[k_lo] + w, L[k_hi] <= L_hi + w             ctdc_lut_check   ctdc_lut_check        smtbmc yices k = 3        PASS   load tests
+Loaded-table check passes only if k_lo <= k_hi               ctdc_lut_check   ctdc_lut_check        smtbmc yices k = 3        PASS   ``CheckPassMeansValid_A``
+... and words of the span nondecreasing                      ctdc_lut_check   ctdc_lut_check        smtbmc yices k = 3        PASS   ``CheckPassMeansValid_A``
+... and L_lo <= L[k_lo] + w, L[k_hi] <= L_hi + w             ctdc_lut_check   ctdc_lut_check        smtbmc yices k = 3        PASS   ``CheckPassMeansValid_A``
 Product of distance 0 is 0                                   expression       ctdc_lut_product_zero smtbmc yices comb.        PASS   none
 Product of distance d + 1 is one step more                   expression       ctdc_lut_product_step smtbmc yices comb.        PASS   none
 Accepted trigger released once, in S + 57                    ctdc_ingress     ctdc_ingress          smtbmc yices k = 4        PASS   ``ReleaseOnce_A``, ``ReleaseOnTime_A``, ``OneRelease_A``
@@ -122,7 +122,8 @@ list and write count, and the fill checker the fill address and word of
 releases 15 cycles earlier, and ``OutputPayload_A`` compares flag and version.
 ``IntervalOrder_A`` compares each lookup of a channel with the one before it of
 the same table version. ``FillOrder_A`` and ``FillEdges_A`` check the nominal
-fill. The runs of these checkers are listed under Results of simulation runs.
+fill, and ``CheckPassMeansValid_A`` recomputes the conditions from the words a
+check of a loaded table reads. The runs of these checkers are listed under Results of simulation runs.
 
 Assumptions
 -----------

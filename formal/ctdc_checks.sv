@@ -178,6 +178,60 @@ module ctdc_lut_fill_checks
                && (fill_addr_q != Edge.k_hi || fill_data == Edge.l_hi))
 endmodule
 
+// CHECK OF A LOADED TABLE
+module ctdc_lut_check_checks
+  import ctdc_pkg::*;
+(
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      start_i,
+    input lut_edge_t edge_i,
+    input logic      read_o,
+    input code_t     addr_o,
+    input lut_word_t rdata_i,
+    input logic      pass_o
+);
+  `include "ctdc_assert.svh"
+
+  localparam int unsigned WideW = LutW + 2;
+
+  logic      read_q;
+  code_t     addr_q;
+  logic      any_q;
+  lut_word_t prev_q;
+  logic      bad_q;
+  logic      bad_word;
+
+  assign bad_word = (addr_q == edge_i.k_lo
+                     && WideW'(edge_i.l_lo) > WideW'(rdata_i) + WideW'(edge_i.step))
+      || (addr_q == edge_i.k_hi && WideW'(rdata_i) > WideW'(edge_i.l_hi) + WideW'(edge_i.step))
+      || (any_q && rdata_i < prev_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+      addr_q <= '0;
+      any_q  <= 1'b0;
+      prev_q <= '0;
+      bad_q  <= 1'b0;
+    end else begin
+      read_q <= read_o;
+      addr_q <= addr_o;
+      if (start_i) begin
+        any_q <= 1'b0;
+        bad_q <= 1'b0;
+      end else if (read_q) begin
+        any_q  <= 1'b1;
+        prev_q <= rdata_i;
+        bad_q  <= bad_q || bad_word;
+      end
+    end
+  end
+
+  // A passing table has its span in order, its words in order and both extensions joined.
+  `CTDC_ASSERT(CheckPassMeansValid_A, pass_o |-> edge_i.k_lo <= edge_i.k_hi && !bad_q)
+endmodule
+
 // ARMING
 module ctdc_arm_checks
   import ctdc_pkg::*;
@@ -470,6 +524,7 @@ bind ctdc_hist ctdc_hist_checks u_hist_checks (.*);
 bind ctdc_cdf ctdc_cdf_checks u_cdf_checks (.*);
 bind ctdc_lut_channel ctdc_lut_order_checks u_lut_order_checks (.*);
 bind ctdc_lut ctdc_lut_fill_checks #(.Edge(NomEdge)) u_lut_fill_checks (.*);
+bind ctdc_lut_check ctdc_lut_check_checks u_lut_check_checks (.*);
 bind ctdc_top ctdc_path_checks #(.NumCh(NumCh)) u_path_checks (
     .clk_i    (clk_i),
     .rst_ni   (rst_n),
