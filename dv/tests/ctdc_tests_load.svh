@@ -4,14 +4,14 @@
 /* verilator lint_off UNUSEDSIGNAL */
 
 // LOAD WATCH
-// The setup and ready cycles of every APB transfer are taken from the pins, and so are the
-// version and count of each channel's events on tp_o.
+// The setup cycle of every APB transfer is taken from the pins, and so are the version and
+// count of each channel's events on tp_o. The PREADY cycle is the setup cycle plus one plus
+// the wait states the APB model counted, which avoids racing the model at the ready edge.
 // A read with its setup phase in cycle n returns the value of cycle n + 1, and a command is
 // accepted in the cycle in which PREADY ends its write.
 localparam longint LoadReadLag = 1;
 
 longint load_setup_seen = -1;
-longint load_ready_seen = -1;  // cycle of the last PREADY
 bit load_end_exact = 1'b0;  // alternates the end cycle sampled in load_wait
 bit load_traffic = 1'b0;
 logic [NumCh-1:0] load_traffic_mask = '0;
@@ -22,7 +22,6 @@ longint load_arm_first = -1;  // first cycle it was seen high
 
 always @(posedge clk) begin
   if (psel === 1'b1 && penable === 1'b0) load_setup_seen = cyc;
-  if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1) load_ready_seen = cyc;
   if (load_traffic && cyc >= 0) begin
     for (int c = 0; c < NumCh; c++) begin
       if (load_traffic_mask[c] && trig_arm[c] && u_macro.trig_q[c].size() == 0) begin
@@ -142,7 +141,7 @@ endtask
 // Writes SHADOW_LOADED and returns the cycle in which the command was accepted.
 task automatic load_mark(logic [NumCh-1:0] mask, output longint accepted);
   u_apb.write(RegShadowLoaded, 32'(mask));
-  accepted = load_ready_seen;
+  accepted = load_setup_seen + 1 + longint'(u_apb.last_waits);
 endtask
 
 // Follows a check through CH_STATUS. CHECK_BUSY must read 1 from T + 1 to E - 1 with no result,
@@ -543,7 +542,7 @@ task automatic load_meet();
   // Commands naming the checking channel
   u_apb.write(RegShadowLoaded, 32'h1 << c, 4'hF, 1'b1);
   u_apb.write(RegShadowLoaded, (32'h1 << c) | (32'h1 << d), 4'hF, 1'b1);
-  other_mark = load_ready_seen;
+  other_mark = load_setup_seen + 1 + longint'(u_apb.last_waits);
   u_apb.write(RegSwap, 32'h1 << c, 4'hF, 1'b1);
   ch_status(c, status);
   if (st_version(status) != version || status[StActiveBank] != active) begin
