@@ -15,10 +15,11 @@ COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 UNITS = {
     "ingress": ["rtl/ctdc_ingress.sv"],
     "lut": ["rtl/ctdc_lut.sv", "rtl/ctdc_lut_channel.sv"],
-    "drift": ["rtl/ctdc_drift.sv", "rtl/ctdc_gain_mul.sv", "rtl/ctdc_divider.sv"],
+    "drift": ["rtl/ctdc_drift_pkg.sv", "rtl/ctdc_drift.sv", "rtl/ctdc_gain_mul.sv", "rtl/ctdc_divider.sv",
+              "rtl/ctdc_drift_acc.sv"],
     "merge": ["rtl/ctdc_merge.sv", "rtl/ctdc_sort.sv", "rtl/ctdc_stream_fifo.sv"],
-    "hist": ["rtl/ctdc_hist.sv"],
-    "cdf": ["rtl/ctdc_cdf.sv", "rtl/ctdc_step_div.sv"],
+    "hist": ["rtl/ctdc_hist_pkg.sv", "rtl/ctdc_hist.sv"],
+    "cdf": ["rtl/ctdc_cdf_pkg.sv", "rtl/ctdc_cdf.sv"],
     "seq": ["rtl/ctdc_seq.sv", "rtl/ctdc_regs.sv", "rtl/ctdc_arm.sv", "rtl/ctdc_sched.sv"],
 }
 
@@ -100,8 +101,18 @@ def candidates():
                 continue
             with open(path) as handle:
                 lines = handle.readlines()
+            checker = 0
             for number, text in enumerate(lines, 1):
                 body = text.split("//")[0].rstrip()
+                # Code that only feeds the assertions is not part of the design.
+                if re.match(r"\s*`ifdef\s+CTDC_ASSERTIONS_ON", body):
+                    checker += 1
+                elif checker and re.match(r"\s*`if", body):
+                    checker += 1
+                elif checker and re.match(r"\s*`endif", body):
+                    checker -= 1
+                if checker:
+                    continue
                 if not body.strip() or SKIP.match(body) or "CTDC_" in body or ": gen_" in body \
                         or "rst_ni" in body or "|->" in body or "|=>" in body:
                     continue
@@ -129,22 +140,132 @@ def draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     pool = candidates()
     new_rows = []
-    units = list(UNITS)
-    for position, unit in enumerate(units):
-        share = args.count // len(units) + (1 if position < args.count % len(units) else 0)
-        for kind_index, kind in enumerate(("control", "data")):
-            want = (share + (kind_index + position) % 2) // 2 if share % 2 else share // 2
-            fresh = [item for item in pool[kind]
-                     if item.startswith(unit + "\t") and tuple(item.split("\t")[1:3]) not in taken]
-            chosen = shuf(fresh, want, f"crescent-{unit}-{kind}-{len(rows)}")
+    if not rows:
+        # First draw: each unit gets its share of the rows, split between the two kinds.
+        units = list(UNITS)
+        for position, unit in enumerate(units):
+            share = args.count // len(units) + (1 if position < args.count % len(units) else 0)
+            for kind_index, kind in enumerate(("control", "data")):
+                want = (share + (kind_index + position) % 2) // 2 if share % 2 else share // 2
+                fresh = [item for item in pool[kind]
+                         if item.startswith(unit + "\t") and tuple(item.split("\t")[1:3]) not in taken]
+                chosen = shuf(fresh, want, f"crescent-{unit}-{kind}-{len(rows)}")
+                new_rows.extend(make_row(item, kind, args) for item in chosen)
+    else:
+        # Later draws refill each kind to half the table from the lines of all units.
+        for kind, target in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+            want = target - sum(1 for row in rows if row["kind"] == kind)
+            fresh = [item for item in pool[kind] if tuple(item.split("\t")[1:3]) not in taken]
+            chosen = shuf(fresh, want, f"crescent-{kind}-{len(rows)}") if want > 0 else []
             new_rows.extend(make_row(item, kind, args) for item in chosen)
-    next_id = len(rows) + 1
+    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     for row in sorted(new_rows, key=lambda r: (r["file"], int(r["line"]))):
         row["id"] = f"M{next_id:02d}"
         next_id += 1
         rows.append(row)
     write_table(rows)
     print(f"{len(new_rows)} rows added, {len(rows)} in the table")
+    for row in new_rows:
+        print(f"{row['id']} {row['kind']:7s} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}")
+
+
+def code_of_line(text):
+    return text.split("//")[0].strip()
+
+
+def line_map(path, since):
+    """Maps a line number of path at revision since to its number now, or None if it changed."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], capture_output=True, text=True,
+                          check=True).stdout
+    hunks = []
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        old_len = 1 if match[2] is None else int(match[2])
+        new_len = 1 if match[4] is None else int(match[4])
+        hunks.append((int(match[1]), old_len, new_len))
+
+    def mapped(number):
+        shift = 0
+        for old_start, old_len, new_len in hunks:
+            if old_len == 0:
+                # Insertion after old_start
+                if old_start >= number:
+                    break
+                shift += new_len
+                continue
+            if number < old_start:
+                break
+            if number < old_start + old_len:
+                return None
+            shift += new_len - old_len
+        return number + shift
+    return mapped
+
+
+def context_score(old_lines, old_number, new_lines, new_number, reach=4):
+    score = 0
+    for step in range(1, reach + 1):
+        for sign in (-1, 1):
+            old_index = old_number - 1 + sign * step
+            new_index = new_number - 1 + sign * step
+            if 0 <= old_index < len(old_lines) and 0 <= new_index < len(new_lines) \
+                    and code_of_line(old_lines[old_index]) == code_of_line(new_lines[new_index]):
+                score += 1
+    return score
+
+
+def unit_of(path, default):
+    for unit, files in UNITS.items():
+        if path in files:
+            return unit
+    return default
+
+
+def follow(args):
+    """Moves each row to where its line went since a revision, also into another file."""
+    rows = read_table()
+    sources = sorted(os.path.join(root, name) for root, _, names in os.walk("rtl") for name in names
+                     if name.endswith(".sv"))
+    texts = {path: open(path).readlines() for path in sources}
+    keep = []
+    status = 0
+    for row in rows:
+        number = int(row["line"])
+        here = texts.get(row["file"], [])
+        new_number = line_map(row["file"], args.since)(number) if row["file"] in texts else None
+        if new_number is not None and new_number <= len(here) and row["old"] in here[new_number - 1]:
+            if new_number != number:
+                print(f"{row['id']} moved {row['file']}:{number} -> {new_number}")
+            row["line"] = str(new_number)
+            keep.append(row)
+            continue
+        old_text = subprocess.run(["git", "show", f"{args.since}:{row['file']}"], capture_output=True,
+                                  text=True).stdout.splitlines(keepends=True)
+        found = [(path, index + 1) for path, lines in texts.items() for index, text in enumerate(lines)
+                 if code_of_line(text) == row["old"]]
+        scored = sorted(((context_score(old_text, number, texts[path], line), path, line)
+                         for path, line in found), reverse=True)
+        if not scored:
+            print(f"{row['id']} gone: {row['file']}:{number} {row['old']}")
+            if args.drop_gone:
+                continue
+            status = 1
+        elif len(scored) > 1 and scored[0][0] == scored[1][0]:
+            places = ", ".join(f"{path}:{line}" for _, path, line in scored)
+            print(f"{row['id']} ambiguous: {row['old']} at {places}")
+            status = 1
+        else:
+            _, path, line = scored[0]
+            print(f"{row['id']} moved {row['file']}:{number} -> {path}:{line}")
+            if path not in sum(UNITS.values(), []):
+                print(f"  {path} is in no unit of UNITS")
+                status = 1
+            row["unit"] = unit_of(path, row["unit"])
+            row["file"] = path
+            row["line"] = str(line)
+        keep.append(row)
+    if args.write:
+        write_table(keep)
+    return status
 
 
 def make_row(item, kind, args):
@@ -231,6 +352,10 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_cmd = sub.add_parser("draw")
     draw_cmd.add_argument("--count", type=int, default=30)
+    follow_cmd = sub.add_parser("follow")
+    follow_cmd.add_argument("--since", required=True, help="revision at which the table was last right")
+    follow_cmd.add_argument("--write", action="store_true", help="update the table")
+    follow_cmd.add_argument("--drop-gone", action="store_true", help="remove rows whose line is gone")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--build", default="build/mutants")
     run_cmd.add_argument("--jobs", type=int, default=os.cpu_count())
@@ -241,6 +366,8 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "follow":
+        return follow(args)
     return run(args)
 
 
