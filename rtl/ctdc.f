@@ -5,6 +5,7 @@ rtl/ctdc_rst_sync.sv
 rtl/ctdc_ingress.sv
 rtl/ctdc_lut_channel.sv
 rtl/ctdc_lut.sv
+rtl/ctdc_drift_pkg.sv
 rtl/ctdc_gain_mul.sv
 rtl/ctdc_divider.sv
 rtl/ctdc_drift_acc.sv
@@ -12,6 +13,8 @@ rtl/ctdc_drift.sv
 rtl/ctdc_sort.sv
 rtl/ctdc_stream_fifo.sv
 rtl/ctdc_merge.sv
+rtl/ctdc_hist_pkg.sv
+rtl/ctdc_cdf_pkg.sv
 rtl/ctdc_hist.sv
 rtl/ctdc_cdf.sv
 rtl/ctdc_arm.sv

@@ -1,6 +1,7 @@
 // Cumulative scan of one engine's histogram into bin-centre table words.
 module ctdc_cdf
   import ctdc_pkg::*;
+  import ctdc_cdf_pkg::*;
 (
     input  logic                    clk_i,
     // The assertion macros use rst_ni in disable iff, which lint takes for a synchronous use.
@@ -35,21 +36,6 @@ module ctdc_cdf
   typedef logic [PairW-1:0] pair_t;
   typedef logic [SpanW-1:0] span_t;
   typedef logic [RemW-1:0] rem_t;
-
-  typedef enum logic [1:0] {
-    CdfIdle   = 2'd0,
-    CdfSpan   = 2'd1,
-    CdfDivide = 2'd2,
-    CdfCheck  = 2'd3
-  } cdf_state_e;
-
-  // Bin on its way to the table write.
-  typedef struct packed {
-    logic valid;
-    logic occupied;  // h > 0
-    logic lead;  // first occupied bin
-    code_t bin;
-  } cdf_bin_t;
 
   // SCAN SETTINGS
   // These are taken with bin 0 because the engine may start its next collection

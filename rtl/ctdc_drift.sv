@@ -1,6 +1,7 @@
 // Ring drift tracking, gain references and the per-lane gain multiply.
 module ctdc_drift
   import ctdc_pkg::*;
+  import ctdc_drift_pkg::*;
 #(
     parameter int unsigned NumCh  = 8,
     parameter int unsigned NumEng = 2
@@ -39,17 +40,6 @@ module ctdc_drift
   localparam int unsigned MsbW = $clog2(MonW);
 
   typedef logic [ChIdxW-1:0] ch_idx_t;
-
-  typedef enum logic [2:0] {
-    DrIdle      = 3'd0,
-    DrCheck     = 3'd1,
-    DrStartLoad = 3'd2,
-    DrStartDiv  = 3'd3,
-    DrStopDiv   = 3'd4,
-    DrVHigh     = 3'd5,
-    DrGainDiv   = 3'd6,
-    DrPendDiv   = 3'd7
-  } drift_state_e;
 
   // LANE MULTIPLY
   for (genvar c = 0; c < NumCh; c++) begin : gen_lane

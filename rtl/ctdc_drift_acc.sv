@@ -1,6 +1,7 @@
 // Hit-weighted drift reference of one calibration engine.
 module ctdc_drift_acc
   import ctdc_pkg::*;
+  import ctdc_drift_pkg::*;
 (
     input  logic           clk_i,
     input  logic           rst_ni,
@@ -32,13 +33,6 @@ module ctdc_drift_acc
   localparam int unsigned ProdW = VrefW + HitW;
   localparam int unsigned ProdHiW = ProdW - MulLoW;
   localparam int unsigned MacStages = 5;
-
-  typedef enum logic [1:0] {
-    CtxIdle    = 2'd0,
-    CtxCollect = 2'd1,
-    CtxLast    = 2'd2,  // last hit counted, its window still open
-    CtxFinal   = 2'd3   // last window closed, waiting for its V
-  } ctx_state_e;
 
   ctx_state_e            state_q;
   ctx_state_e            state_d;

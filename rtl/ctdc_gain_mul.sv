@@ -1,6 +1,7 @@
 // Gain multiply and fraction clamp of one trigger lane, four stages.
 module ctdc_gain_mul
   import ctdc_pkg::*;
+  import ctdc_drift_pkg::*;
 (
     input  logic           clk_i,
     input  logic           rst_ni,
@@ -17,12 +18,6 @@ module ctdc_gain_mul
   localparam int unsigned SumHiW = GainW + XHiW;  // g x X[25:16]
   localparam int unsigned CarryW = GainFracW - LoW;  // bits 21:16 meet in the carry add
   localparam int unsigned YW = GainW + XW - GainFracW;  // floor(g X / 2^22)
-
-  typedef struct packed {
-    logic ovf;
-    ch_t  ch;
-    ver_t ver;
-  } lane_tag_t;
 
   logic                         valid1_q;
   logic                         valid2_q;

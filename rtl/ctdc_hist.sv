@@ -1,6 +1,7 @@
 // Banked code-density histogram of one calibration engine.
 module ctdc_hist
   import ctdc_pkg::*;
+  import ctdc_hist_pkg::*;
 (
     input  logic                      clk_i,
     // The assertion macros use rst_ni in disable iff, which lint takes for a synchronous use.
@@ -30,44 +31,9 @@ module ctdc_hist
   localparam int unsigned ScanW = CodeW + 1;  // bin and read/write phase
   localparam logic [CodeW-1:0] LastBin = CodeW'(NumBins - 1);
 
-  typedef logic [HistW-1:0] count_t;
   typedef logic [HitCntW-1:0] hits_t;
   typedef logic [TimeoutW-1:0] ticks_t;
   typedef logic [ScanW-1:0] scan_t;
-
-  typedef enum logic [2:0] {
-    HistClear   = 3'd0,
-    HistIdle    = 3'd1,
-    HistCollect = 3'd2,
-    HistFinish  = 3'd3,
-    HistDrain   = 3'd4,
-    HistScan    = 3'd5,
-    HistPurge   = 3'd6
-  } hist_state_e;
-
-  // Hit between its read and its data register.
-  typedef struct packed {
-    logic  valid;
-    logic  bank;
-    code_t bin;
-  } hist_read_t;
-
-  // Hit with its bank count, before and after the increment.
-  typedef struct packed {
-    logic   valid;
-    logic   bank;
-    code_t  bin;
-    count_t count;
-  } hist_update_t;
-
-  // Scan bin with the read data of both banks.
-  typedef struct packed {
-    logic   valid;
-    logic   last;
-    code_t  bin;
-    count_t count0;
-    count_t count1;
-  } scan_data_t;
 
   hist_state_e                 state_q;
   hist_state_e                 state_d;
@@ -80,7 +46,7 @@ module ctdc_hist
 
   logic         [      MW-1:0] m_q;
   hits_t                       last_hit_q;  // 2^M - 1
-  count_t                      sat_at_q;  // bank count one below the saturation level
+  hist_count_t                 sat_at_q;  // bank count one below the saturation level
   ticks_t                      tick_limit_q;
   hits_t                       hits_q;
   ticks_t                      ticks_q;
@@ -113,8 +79,8 @@ module ctdc_hist
   logic         [NumBanks-1:0] ram_req;
   logic         [NumBanks-1:0] ram_we;
   code_t        [NumBanks-1:0] ram_addr;
-  count_t       [NumBanks-1:0] ram_wdata;
-  count_t       [NumBanks-1:0] ram_rdata;
+  hist_count_t  [NumBanks-1:0] ram_wdata;
+  hist_count_t  [NumBanks-1:0] ram_rdata;
 
   logic                        sat_q;
   logic                        done_q;
@@ -125,7 +91,7 @@ module ctdc_hist
   // SAMPLED LIMITS
   logic         [      MW-1:0] sat_exp;
   hits_t                       last_hit_d;
-  count_t                      sat_at_d;
+  hist_count_t                 sat_at_d;
 
   // A bank holds only its own share of a bin and cannot see the other bank's share, so
   // each bank saturates at half the bin limit. A bin therefore saturates at a total
@@ -192,7 +158,7 @@ module ctdc_hist
     write_d.valid = count_q.valid;
     write_d.bank  = count_q.bank;
     write_d.bin   = count_q.bin;
-    write_d.count = (count_q.count == '1) ? count_q.count : count_q.count + count_t'(1);
+    write_d.count = (count_q.count == '1) ? count_q.count : count_q.count + hist_count_t'(1);
   end
 
   assign sat_hit   = count_q.valid && count_q.count == sat_at_q;
