@@ -14,21 +14,23 @@ COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 
 UNITS = {
     "ingress": ["rtl/ctdc_ingress.sv"],
-    "lut": ["rtl/ctdc_lut.sv", "rtl/ctdc_lut_channel.sv"],
+    "lut": ["rtl/ctdc_lut_pkg.sv", "rtl/ctdc_lut.sv", "rtl/ctdc_lut_channel.sv", "rtl/ctdc_lut_check.sv"],
     "drift": ["rtl/ctdc_drift_pkg.sv", "rtl/ctdc_drift.sv", "rtl/ctdc_gain_mul.sv", "rtl/ctdc_divider.sv",
               "rtl/ctdc_drift_acc.sv"],
-    "merge": ["rtl/ctdc_merge.sv", "rtl/ctdc_sort.sv", "rtl/ctdc_stream_fifo.sv"],
+    "merge": ["rtl/ctdc_merge_pkg.sv", "rtl/ctdc_merge.sv", "rtl/ctdc_lane_stage.sv", "rtl/ctdc_sort.sv",
+              "rtl/ctdc_stream_fifo.sv"],
     "hist": ["rtl/ctdc_hist_pkg.sv", "rtl/ctdc_hist.sv"],
     "cdf": ["rtl/ctdc_cdf_pkg.sv", "rtl/ctdc_cdf.sv"],
-    "seq": ["rtl/ctdc_seq.sv", "rtl/ctdc_regs.sv", "rtl/ctdc_arm.sv", "rtl/ctdc_sched.sv"],
+    "seq": ["rtl/ctdc_seq_pkg.sv", "rtl/ctdc_seq.sv", "rtl/ctdc_regs.sv", "rtl/ctdc_regs_irq.sv",
+            "rtl/ctdc_regs_win.sv", "rtl/ctdc_arm.sv", "rtl/ctdc_sched.sv"],
 }
 
 # First test tried on each unit's mutants; the table names the test that catches each one.
 UNIT_TEST = {
     "ingress": "latency small 2",
     "lut": "extrapolate small 8",
-    "drift": "drift_fault small 12",
-    "merge": "stream small 14",
+    "drift": "drift_fault small 12 +MAXCYC=1000000",
+    "merge": "stream small 14 +MAXCYC=1000000",
     "hist": "unit_hist large 1",
     "cdf": "unit_hist large 1",
     "seq": "arming small 10",
