@@ -317,6 +317,35 @@ def open_all_logs(work):
     return text
 
 
+def check(args):
+    """Applies each row to a copy of rtl/ and only elaborates it, to find rows that no longer build."""
+    import tempfile
+    status = 0
+    for row in read_table():
+        with tempfile.TemporaryDirectory(prefix="ctdc_mutant_") as work:
+            shutil.copytree("rtl", os.path.join(work, "rtl"))
+            path = os.path.join(work, row["file"])
+            lines = open(path).readlines() if os.path.exists(path) else []
+            number = int(row["line"]) - 1
+            if number >= len(lines) or row["old"] not in lines[number]:
+                print(f"{row['id']} gone")
+                status = 1
+                continue
+            lines[number] = lines[number].replace(row["old"], row["new"], 1)
+            with open(path, "w") as handle:
+                handle.writelines(lines)
+            outcomes = []
+            for params in (["-GNumCh=8", "-GNumEng=2"], ["-GNumCh=2", "-GNumEng=1"]):
+                result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                                         "-f", "rtl/ctdc.f", "--top-module", "ctdc_top"] + params,
+                                        cwd=work, capture_output=True, text=True)
+                outcomes.append(result.returncode == 0)
+            verdict = "builds" if all(outcomes) else "no build"
+            status |= 0 if all(outcomes) else 1
+            print(f"{row['id']} {row['file']}:{row['line']} {verdict}")
+    return status
+
+
 def run(args):
     from concurrent.futures import ThreadPoolExecutor
     rows = [row for row in read_table() if row["unit"] in args.units.split(",")] if args.units else read_table()
@@ -358,6 +387,7 @@ def main():
     follow_cmd.add_argument("--since", required=True, help="revision at which the table was last right")
     follow_cmd.add_argument("--write", action="store_true", help="update the table")
     follow_cmd.add_argument("--drop-gone", action="store_true", help="remove rows whose line is gone")
+    sub.add_parser("check")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--build", default="build/mutants")
     run_cmd.add_argument("--jobs", type=int, default=os.cpu_count())
@@ -370,6 +400,8 @@ def main():
         return 0
     if args.command == "follow":
         return follow(args)
+    if args.command == "check":
+        return check(args)
     return run(args)
 
 
