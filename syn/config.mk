@@ -1,27 +1,74 @@
 export PLATFORM          = asap7
-export DESIGN_NAME       = ctdc_top
-export DESIGN_NICKNAME  ?= ctdc_large
 
+# BUILD AND UNIT
+# UNIT names the module to build (ctdc_top or one unit), BUILD_SIZE picks the parameter set.
+export UNIT             ?= ctdc_top
+export BUILD_SIZE       ?= large
+ifeq ($(BUILD_SIZE),large)
+  param_NumCh            = NumCh 8
+  param_NumEng           = NumEng 2
+else ifeq ($(BUILD_SIZE),small)
+  param_NumCh            = NumCh 2
+  param_NumEng           = NumEng 1
+else
+  $(error BUILD_SIZE must be large or small, not '$(BUILD_SIZE)')
+endif
+units                    = ctdc_top ctdc_ingress ctdc_hist ctdc_cdf ctdc_lut ctdc_drift ctdc_merge ctdc_seq
+ifeq ($(filter $(UNIT),$(units)),)
+  $(error UNIT must be one of $(units), not '$(UNIT)')
+endif
+
+# The histogram and scan units take no parameters and the merge unit only NumCh.
+param_names              = NumCh NumEng
+ifneq ($(filter ctdc_hist ctdc_cdf,$(UNIT)),)
+  param_names            =
+endif
+ifeq ($(UNIT),ctdc_merge)
+  param_names            = NumCh
+endif
+
+export DESIGN_NAME       = $(UNIT)
+export DESIGN_NICKNAME   = $(UNIT)_$(BUILD_SIZE)
+export VERILOG_TOP_PARAMS = $(foreach name,$(param_names),$(param_$(name)))
+
+# SOURCES
 export CTDC_ROOT        ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES     = $(addprefix $(CTDC_ROOT)/,$(shell grep -v '^+' $(CTDC_ROOT)/rtl/ctdc.f))
 export VERILOG_INCLUDE_DIRS = $(CTDC_ROOT)/rtl/include
 export VERILOG_DEFINES   = -D CTDC_ASAP7
-export VERILOG_TOP_PARAMS ?= NumCh 8 NumEng 2
 export SDC_FILE          = $(CTDC_ROOT)/syn/constraint.sdc
 
+# SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS        = -noabc
 export SYNTH_HIERARCHICAL ?= 1
 export ADDER_MAP_FILE   :=
 
-export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+# MACROS AND CORNERS
+export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                           $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+                           $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export CORNER            = WC
 export CORNERS           = WC BC
 export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY   = fake.*
 
-export CORE_UTILIZATION ?= 45
+# FLOORPLAN AND PLACEMENT
+# A unit with SRAM macros needs a core taller than the 167 um macro, so its utilization is low.
+ifeq ($(UNIT),ctdc_hist)
+  export CORE_UTILIZATION ?= 15
+else ifeq ($(UNIT),ctdc_lut)
+  export CORE_UTILIZATION ?= 20
+else
+  export CORE_UTILIZATION ?= 45
+endif
 export PLACE_DENSITY    ?= 0.55
 export MACRO_PLACE_HALO  = 2 2
+
+# TIMING REPAIR
+# Repair works on estimated parasitics, so it overfixes a little to stay clean after extraction.
+# A larger hold margin runs into the repair's buffer limit on small units.
+export SETUP_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 10
