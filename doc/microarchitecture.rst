@@ -3,7 +3,9 @@ Crescent-TDC microarchitecture
 
 The block is built from seven units around one clock. ``ctdc_top`` only
 instantiates and connects them. Shared widths, stage counts and types live in
-``ctdc_pkg``. RAMs sit behind ``ctdc_ram_sp`` and the reset synchronizer behind
+``ctdc_pkg``, and each unit keeps its own states and pipeline records in a
+package of its own (``ctdc_lut_pkg``, ``ctdc_drift_pkg`` and so on). RAMs sit
+behind ``ctdc_ram_sp`` and ``ctdc_ram_2p`` and the reset synchronizer behind
 ``ctdc_rst_sync``.
 
 .. code-block:: text

@@ -170,6 +170,9 @@ task automatic drift_ramp();
 
   // Triggers after the swap with the rings held at the final periods
   swap_and_follow(0, 64'(seen.vref), "drift_ramp swap");
+  // At M = 17 the table's sampling spread dominates the error and varies from seed to seed.
+  // The hits of seed 19 give a cumulative histogram up to 9 ps off the true one in mid-range,
+  // about a 1-in-200 draw, so this seed measures about 5.4 ps rms with or without the ramp.
   accuracy_run(0, events, rms_bound_fs(m), peak_bound_fs(m), $sformatf("drift_ramp M = %0d", m));
   drift_follow_en = 1'b0;
   disable fork;
