@@ -6,12 +6,13 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_ram_sp.sv rtl/ctdc_hist.sv ctdc_hist_formal.sv --top ctdc_hist_formal
+read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_ram_sp.sv rtl/ctdc_hist_pkg.sv rtl/ctdc_hist.sv ctdc_hist_formal.sv --top ctdc_hist_formal
 prep -top ctdc_hist_formal
 
 [files]
 rtl/include/ctdc_assert.svh ../rtl/include/ctdc_assert.svh
 rtl/ctdc_pkg.sv ../rtl/ctdc_pkg.sv
 rtl/ctdc_ram_sp.sv ../rtl/ctdc_ram_sp.sv
+rtl/ctdc_hist_pkg.sv ../rtl/ctdc_hist_pkg.sv
 rtl/ctdc_hist.sv ../rtl/ctdc_hist.sv
 ctdc_hist_formal.sv

@@ -1,12 +1,12 @@
 [gold]
-read_slang -I rtl/include -G NumCh=2 -G NumEng=1 --blackboxed-module ctdc_divider --blackboxed-module ctdc_gain_mul rtl/ctdc_pkg.sv rtl/ctdc_divider.sv rtl/ctdc_gain_mul.sv rtl/ctdc_drift_acc.sv rtl/ctdc_drift.sv --top ctdc_drift
+read_slang -I rtl/include -G NumCh=2 -G NumEng=1 --blackboxed-module ctdc_divider --blackboxed-module ctdc_gain_mul rtl/ctdc_pkg.sv rtl/ctdc_drift_pkg.sv rtl/ctdc_divider.sv rtl/ctdc_gain_mul.sv rtl/ctdc_drift_acc.sv rtl/ctdc_drift.sv --top ctdc_drift
 prep -top ctdc_drift
 flatten
 memory_map
 setattr -set init 1'0 w:v_event_q w:v_event_ok_q
 
 [gate]
-read_slang -I rtl/include -G NumCh=2 -G NumEng=1 --blackboxed-module ctdc_divider --blackboxed-module ctdc_gain_mul rtl/ctdc_pkg.sv rtl/ctdc_divider.sv rtl/ctdc_gain_mul.sv rtl/ctdc_drift_acc.sv mutant/ctdc_drift.sv --top ctdc_drift
+read_slang -I rtl/include -G NumCh=2 -G NumEng=1 --blackboxed-module ctdc_divider --blackboxed-module ctdc_gain_mul rtl/ctdc_pkg.sv rtl/ctdc_drift_pkg.sv rtl/ctdc_divider.sv rtl/ctdc_gain_mul.sv rtl/ctdc_drift_acc.sv mutant/ctdc_drift.sv --top ctdc_drift
 prep -top ctdc_drift
 flatten
 memory_map
