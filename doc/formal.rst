@@ -58,9 +58,12 @@ with NumCh = 1. The nominal fill proof runs ``ctdc_lut`` with one channel.
 Results
 -------
 
-All thirteen proofs and both equivalence checks pass. The table gives the
-result and the wall time of one run of ``make formal`` on the shared machine
-with 2 cores for the checks. The ``ctdc_path`` proof also carries every
+All thirteen proofs and both equivalence checks pass. One run of
+``scripts/formal.sh`` took 124 s on the shared machine, with eqy on 2 cores.
+The longest proofs were ``ctdc_lut_order`` (21 s), ``ctdc_stream_fifo``
+(21 s), ``ctdc_hist`` (8 s) and ``ctdc_sort_4`` (7 s), every other proof took
+at most 4 s, and the equivalence checks are timed below. Under a heavy load,
+of the machine the same set took 424 s. The ``ctdc_path`` proof also carries every
 assertion of the ingress harness, which it instantiates.
 
 ============================================================ ================ ===================== ============ ============ ====== ========================================================
@@ -123,7 +126,7 @@ releases 15 cycles earlier, and ``OutputPayload_A`` compares flag and version.
 ``IntervalOrder_A`` compares each lookup of a channel with the one before it of
 the same table version. ``FillOrder_A`` and ``FillEdges_A`` check the nominal
 fill, and ``CheckPassMeansValid_A`` recomputes the conditions from the words a
-check of a loaded table reads. The runs of these checkers are listed under Results of simulation runs.
+check of a loaded table reads.
 
 Assumptions
 -----------
@@ -221,13 +224,17 @@ the RTL with eqy instead. ``scripts/formal.sh`` takes the row from
 ``dv/mutants/mutants.tsv``, applies the new text to a copy of the file, runs
 the ``formal/eqy/<id>.eqy`` configuration on the small build and fails unless
 eqy ends in PASS. If the row's line number is stale, the script uses the one
-line that holds the old text and says so.
+line that holds the old text and says so. Submodules that the mutant does not
+touch (the divider and the gain multiply for M07, the interrupt and window
+blocks of the register file for M25) are black boxes in both designs, so eqy
+only checks that they see the same inputs. A deliberately different M07 (the
+stored flag inverted) makes the same configuration fail.
 
 === =================== ========================================= ================ ====== =====
 Row File                Mutant                                    Strategy         Result Time
 === =================== ========================================= ================ ====== =====
-M07 rtl/ctdc_drift.sv   reset value of ``v_event_ok_q`` 1         sat, then sby    PASS   155 s
-M25 rtl/ctdc_regs.sv    default of ``sel_active`` 1               sat              PASS   82 s
+M07 rtl/ctdc_drift.sv   reset value of ``v_event_ok_q`` 1         sat, then sby    PASS   23 s
+M25 rtl/ctdc_regs.sv    default of ``sel_active`` 1               sat              PASS   32 s
 === =================== ========================================= ================ ====== =====
 
 * M25. ``sel_active`` and ``sel_ok`` are left unmatched, so the partition of
