@@ -63,8 +63,9 @@ All thirteen proofs and both equivalence checks pass. One run of
 The longest proofs were ``ctdc_lut_order`` (21 s), ``ctdc_stream_fifo``
 (21 s), ``ctdc_hist`` (8 s) and ``ctdc_sort_4`` (7 s), every other proof took
 at most 4 s, and the equivalence checks are timed below. Under a heavy load,
-of the machine the same set took 424 s. The ``ctdc_path`` proof also carries every
-assertion of the ingress harness, which it instantiates.
+and before the black boxes of the equivalence checks, the set took 424 s. The
+``ctdc_path`` proof also carries every assertion of the ingress harness, which
+it instantiates.
 
 ============================================================ ================ ===================== ============ ============ ====== ========================================================
 Property                                                     Unit             Harness (proof)       Engine       Depth        Result Simulation assertion
