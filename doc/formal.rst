@@ -129,6 +129,12 @@ the same table version. ``FillOrder_A`` and ``FillEdges_A`` check the nominal
 fill, and ``CheckPassMeansValid_A`` recomputes the conditions from the words a
 check of a loaded table reads.
 
+With every checker bound we ran latency, extrapolate, load_good, load_bad,
+swap_guard and reset on the small build, and all passed. With the trigger path
+and lookup order checkers only, all_channels (both builds), latency (large),
+arming and stream (small) passed as well. We did not plant faults to see these
+new checkers fire in simulation.
+
 Assumptions
 -----------
 
