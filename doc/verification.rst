@@ -46,6 +46,9 @@ Test                      Checks
 ``swap_guard``            refused swaps of failed, scanning and unwritten tables
 ``stream``                drops, gap markers and records under random and sustained backpressure
 ``stream_rebase``         rebase markers with traffic and with a full FIFO
+``load_good``             loaded tables the check passes, end cycle of the check, swap and use
+``load_bad``              loaded tables the check refuses, LOAD_FAIL, interrupt, refused SWAP
+``load_meet``             window accesses, SHADOW_LOADED, SWAP, scheduler and reset during a check
 ``regs``                  reset values, access types, PSTRB, PSLVERR, W1C precedence, counters
 ``reset_ports``           reset during calibration and streaming, first-cycle access on each port
 ``unit_hist``             histogram engine: back-to-back hits in every parity pattern, 2^M stop,
