@@ -217,7 +217,7 @@ endtask
 
 // REBASE_DEFER
 // Events fill consecutive cycles around the earliest rebase cycle, so the rebase waits for the
-// first cycle after them.
+// first cycle after them. Rounds without events take the earliest cycle itself.
 task automatic rebase_defer();
   longint          edge_first;
   longint          out_first;
@@ -230,8 +230,8 @@ task automatic rebase_defer();
   ts_t             offset;
   cyc_t            count;
   tb_start('1);
-  for (int round = 0; round < 4 * NumCh; round++) begin
-    busy = 1 + round % NumCh;
+  for (int round = 0; round < 4 * (NumCh + 1); round++) begin
+    busy = round % (NumCh + 1);
     kind = 1 + round % 3;
     offset = {16'($urandom), $urandom, 24'($urandom)};
     count = {16'($urandom), $urandom};
@@ -245,7 +245,8 @@ task automatic rebase_defer();
       u_macro.trig(c, edge_first + c, longint'($urandom % 32'(TRefFs)));
     end
     out_first = edge_first + 2 + longint'(Latency);
-    setup = out_first + longint'((round / NumCh) % busy) - 5;
+    setup = out_first - 5;
+    if (busy > 0) setup += longint'((round / (NumCh + 1)) % busy);
     want_cycle = out_first + busy;
     rebases_before = u_sb.rebases;
     apb_setup_in(setup);
@@ -274,13 +275,13 @@ task automatic rebase_defer();
     if (kind != 2) check_offset(offset);
   end
   stream_settle("rebase_defer");
-  if (u_sb.stream.rebase_markers != 4 * NumCh) begin
+  if (u_sb.stream.rebase_markers != 4 * (NumCh + 1)) begin
     tb_error($sformatf("rebase_defer: %0d rebase markers", u_sb.stream.rebase_markers));
   end
 endtask
 
 // REBASE_FULL
-// Single-event groups fill the stream FIFO and the output register exactly with the sink
+// Single-event groups fill the stream FIFO, output register included, exactly with the sink
 // stalled. A rebase then finds no free entry and its marker waits, one more event is dropped
 // behind it, and both markers follow the held events once the sink drains.
 task automatic single_events(int count, longint budget);
@@ -321,14 +322,14 @@ task automatic rebase_full();
   wait_cycles(4);
 
   // Fill to exactly full
-  single_events(SpecStreamHeld, 200 * SpecStreamHeld);
+  single_events(SpecFifoRecords, 200 * SpecFifoRecords);
   wait_presented(400, "rebase_full fill");
-  if (u_sb.stream.groups_seen != SpecStreamHeld || u_sb.stream.events_seen != SpecStreamHeld) begin
+  if (u_sb.stream.groups_seen != SpecFifoRecords || u_sb.stream.events_seen != SpecFifoRecords) begin
     tb_error($sformatf(
              "rebase_full: %0d groups with %0d events presented, expected %0d single events",
              u_sb.stream.groups_seen,
              u_sb.stream.events_seen,
-             SpecStreamHeld
+             SpecFifoRecords
              ));
   end
   u_apb.read(RegDropEvents, data);
@@ -360,12 +361,12 @@ task automatic rebase_full();
   stream_settle("rebase_full");
   wait_rebase_done(100);
   tail = kinds_after(u_sb.stream.kind_log.size() - 3, 3);
-  if (u_sb.stream.records != SpecStreamHeld + 2 || tail != "erg") begin
+  if (u_sb.stream.records != SpecFifoRecords + 2 || tail != "erg") begin
     tb_error($sformatf(
              "rebase_full: %0d records ending \"%s\", expected %0d ending \"erg\"",
              u_sb.stream.records,
              tail,
-             SpecStreamHeld + 2
+             SpecFifoRecords + 2
              ));
   end
 endtask

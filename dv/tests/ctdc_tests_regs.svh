@@ -4,9 +4,8 @@
 /* verilator lint_off UNUSEDSIGNAL */
 
 // STREAM FIFO SIZE
-// NumCh + 1 banks of 64 records, and the output register holds one record more.
+// NumCh + 1 banks of 64 records, the record in the output register included.
 localparam int unsigned SpecFifoRecords = (NumCh + 1) * 64;
-localparam int unsigned SpecStreamHeld = SpecFifoRecords + 1;
 
 // REGISTER MAP
 typedef enum int {
