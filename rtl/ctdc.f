@@ -1,10 +1,13 @@
 +incdir+rtl/include
 rtl/ctdc_pkg.sv
 rtl/ctdc_merge_pkg.sv
+rtl/ctdc_seq_pkg.sv
 rtl/ctdc_ram_sp.sv
 rtl/ctdc_ram_2p.sv
 rtl/ctdc_rst_sync.sv
 rtl/ctdc_ingress.sv
+rtl/ctdc_lut_pkg.sv
+rtl/ctdc_lut_check.sv
 rtl/ctdc_lut_channel.sv
 rtl/ctdc_lut.sv
 rtl/ctdc_gain_mul.sv
@@ -19,6 +22,8 @@ rtl/ctdc_hist.sv
 rtl/ctdc_cdf.sv
 rtl/ctdc_arm.sv
 rtl/ctdc_sched.sv
+rtl/ctdc_regs_irq.sv
+rtl/ctdc_regs_win.sv
 rtl/ctdc_regs.sv
 rtl/ctdc_seq.sv
 rtl/ctdc_top.sv
