@@ -245,7 +245,7 @@ task automatic rebase_defer();
       u_macro.trig(c, edge_first + c, longint'($urandom % 32'(TRefFs)));
     end
     out_first = edge_first + 2 + longint'(Latency);
-    setup = out_first - 5;
+    setup = out_first - 6;
     if (busy > 0) setup += longint'((round / (NumCh + 1)) % busy);
     want_cycle = out_first + busy;
     rebases_before = u_sb.rebases;
@@ -313,7 +313,6 @@ task automatic rebase_full();
   longint unsigned        seen_before;
   string                  tail;
   tb_start('1);
-  u_sb.stream.fifo_depth = SpecFifoRecords;
   u_apb.read(RegConfig, data);
   if (32'(data[31:24]) != SpecFifoRecords / 8) begin
     tb_error($sformatf("CONFIG 0x%08h, FIFO depth field expected %0d", data, SpecFifoRecords / 8));
