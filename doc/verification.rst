@@ -51,12 +51,39 @@ Test                      Checks
 ``unit_hist``             histogram engine: back-to-back hits in every parity pattern, 2^M stop,
                           saturation, watchdog, scan and CDF words
 ``unit_sort``             sort network on 2 and 8 lanes
+``release_load``          second trigger result in the release cycle S + 57 taken, for every age
+``release_early``         second trigger result at S + 56 dropped as pending, for every age
+``lut_clamp``             codes on both sides of the X = 0 and X = 2^26 - 1 clamps, gains 0.46 and 1
+``rebase_defer``          rebase held past one to eight cycles of events, each rebase kind
+``rebase_full``           FIFO and output register filled to the specified depth, rebase with no
+                          free entry, one drop behind its marker
+``window_rmw``            partly strobed LUT_DATA and EDGE writes, read back, swapped in, looked up
 ========================= ==========================================================================
 
 The run lists are ``dv/tests/regress.list`` and ``regress_b.list`` (``make
 test``) and ``regress_long.list`` (``make test-long``), which calibrates all
 eight channels at M = 22 and runs 1,000 swaps. Failing tests that are known
 stay in the lists and are named in ``dv/tests/known_issues.list``.
+
+Coverage
+--------
+
+The CI regression is also the coverage run. ``make ci`` builds the testbenches
+with Verilator line coverage and the RTL cover points (``--coverage-line
+--coverage-user``), runs both lists of ``make test`` and merges the data of the
+passing runs. ``make coverage`` does the same in its own folder, and ``make
+test`` runs the lists without coverage. Counts taken before the first reset
+ends come from the random initial state, so a bound checker zeroes them at the
+cycle-0 edge of the testbench (and when ``rst_ni`` rises in the unit
+testbenches).
+
+``scripts/coverage_report.py`` prints lines and branches per file, the largest
+uncovered areas and every cover point never hit. The run fails when lines or
+branches are below 90%, when any cover point is missed, or when a report
+section is missing or a line of the data cannot be parsed. Exclusions are
+listed with their reasons in ``dv/coverage_waivers.txt``: logic that feeds
+only assertions, functions evaluated at elaboration, and default arms that no
+state encoding reaches. Cover points take no waiver.
 
 Formal proofs and their matching simulation checkers are described in
 ``doc/formal.rst``. The mutant table in ``dv/mutants/mutants.tsv`` holds 30

@@ -48,30 +48,28 @@ function automatic macro_res_t trigger_result(int code, longint present, int age
   return res;
 endfunction
 
-// RELEASE_LOAD
-// A second trigger result arrives in the cycle the first one's lookup starts (S + 57), and is
-// accepted. One cycle earlier it is dropped as a pending collision.
-task automatic release_load();
+// RELEASE_LOAD AND RELEASE_EARLY
+// A second trigger result arrives in the cycle the first one's lookup starts (S + 57) and is
+// accepted, or one cycle earlier and is dropped as a pending collision.
+task automatic release_rounds(bit early);
   longint          edge_cycle;
   longint          stop;
   longint          arrive;
   longint unsigned accepted_before;
   longint unsigned pend_before;
-  longint unsigned want_accepted;
   longint unsigned want_pend;
   int              first_age;
   int              second_age;
-  bit              early;
   logic     [31:0] data;
   int              ages           [4];
+  string           name;
+  name = early ? "release_early" : "release_load";
   tb_start('1);
   ages = '{1, 17, 40, 56};
-  want_accepted = 0;
   want_pend = 0;
   for (int c = 0; c < NumCh; c++) begin
     for (int round = 0; round < 8; round++) begin
-      early = (round >= 4);
-      first_age = early ? round : ages[round%4];
+      first_age = early ? 4 + round : ages[round%4];
       second_age = ages[(round + c) % 4];
       accepted_before = u_sb.accepted;
       pend_before = u_sb.drop_pend;
@@ -81,13 +79,13 @@ task automatic release_load();
       stop = edge_cycle + 2;
       arrive = stop + longint'(ReleaseAge) - (early ? 1 : 0);
       u_macro.inject(c, arrive, trigger_result(556 + int'($urandom % 555), arrive, second_age));
-      wait_presented(400, "release_load");
-      want_accepted += early ? 1 : 2;
+      wait_presented(400, name);
       want_pend += early ? 1 : 0;
       if (u_sb.accepted - accepted_before != (early ? 1 : 2)
           || u_sb.drop_pend - pend_before != (early ? 1 : 0)) begin
         tb_error($sformatf(
-                 "ch %0d round %0d: second result %0d cycles after S, model accepted %0d",
+                 "%s ch %0d round %0d: second result %0d cycles after S, model accepted %0d",
+                 name,
                  c,
                  round,
                  arrive - stop,
@@ -102,9 +100,8 @@ task automatic release_load();
   drain();
   u_apb.read(RegErrPend, data);
   if (longint'(data) != longint'(want_pend)) begin
-    tb_error($sformatf("ERR_PEND %0d, expected %0d", data, want_pend));
+    tb_error($sformatf("%s: ERR_PEND %0d, expected %0d", name, data, want_pend));
   end
-  tb_info($sformatf("release_load: %0d accepted, %0d pending drops", want_accepted, want_pend));
 endtask
 
 // LUT_CLAMP
@@ -519,7 +516,8 @@ endtask
 // DISPATCH
 task automatic run_cover_test(input string name, inout bit found);
   case (name)
-    "release_load": release_load();
+    "release_load": release_rounds(1'b0);
+    "release_early": release_rounds(1'b1);
     "lut_clamp": lut_clamp();
     "rebase_defer": rebase_defer();
     "rebase_full": rebase_full();
