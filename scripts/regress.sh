@@ -71,8 +71,8 @@ for key in "${!need[@]}"; do
       dir="$out/unit_sort_$size$suffix"
       [ -d "$dir.started" ] && continue
       mkdir -p "$dir.started"
-      verilate "$dir" tb_ctdc_sort $params -Irtl/include rtl/ctdc_pkg.sv rtl/ctdc_sort.sv \
-        dv/unit/sort/tb_ctdc_sort.sv & pids+=($!) ;;
+      verilate "$dir" tb_ctdc_sort $params -Irtl/include rtl/ctdc_pkg.sv rtl/ctdc_lane_stage.sv \
+        rtl/ctdc_sort.sv dv/unit/sort/tb_ctdc_sort.sv & pids+=($!) ;;
     unit_hist)
       dir="$out/unit_hist$suffix"
       [ -d "$dir.started" ] && continue

@@ -57,8 +57,8 @@ module ctdc_apb_bfm
         fail($sformatf("0x%03h answered after %0d wait states, expected 1", addr, waits));
       end
     end else if (waits < 2) begin
-      fail($sformatf("window access 0x%03h answered after %0d wait states, expected 2 or more", addr,
-                     waits));
+      fail($sformatf(
+           "window access 0x%03h answered after %0d wait states, expected 2 or more", addr, waits));
     end
   endfunction
 

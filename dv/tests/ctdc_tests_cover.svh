@@ -320,7 +320,8 @@ task automatic rebase_full();
   // Fill to exactly full
   single_events(SpecFifoRecords, 200 * SpecFifoRecords);
   wait_presented(400, "rebase_full fill");
-  if (u_sb.stream.groups_seen != SpecFifoRecords || u_sb.stream.events_seen != SpecFifoRecords) begin
+  if (u_sb.stream.groups_seen != SpecFifoRecords
+      || u_sb.stream.events_seen != SpecFifoRecords) begin
     tb_error($sformatf(
              "rebase_full: %0d groups with %0d events presented, expected %0d single events",
              u_sb.stream.groups_seen,
@@ -329,7 +330,9 @@ task automatic rebase_full();
              ));
   end
   u_apb.read(RegDropEvents, data);
-  if (data != 0) tb_error($sformatf("rebase_full: %0d events dropped before the FIFO is full", data));
+  if (data != 0) begin
+    tb_error($sformatf("rebase_full: %0d events dropped before the FIFO is full", data));
+  end
   if (u_sb.stream.records != 0) tb_error("rebase_full: records left a stalled sink");
 
   // Rebase with no free entry
@@ -350,8 +353,12 @@ task automatic rebase_full();
   single_events(1, 400);
   wait_presented(400, "rebase_full drop");
   u_apb.read(RegDropEvents, data);
-  if (data != 1) tb_error($sformatf("rebase_full: DROP_EVENTS %0d after one event past full", data));
-  if (u_sb.stream.events_seen != seen_before + 1) tb_error("rebase_full: extra event not presented");
+  if (data != 1) begin
+    tb_error($sformatf("rebase_full: DROP_EVENTS %0d after one event past full", data));
+  end
+  if (u_sb.stream.events_seen != seen_before + 1) begin
+    tb_error("rebase_full: extra event not presented");
+  end
 
   // Drain
   stream_settle("rebase_full");
@@ -469,7 +476,8 @@ task automatic window_rmw();
   model.l_hi = model.word[model.k_hi];
   u_apb.write(RegEdgeLLo, model.l_lo);
   u_apb.write(RegEdgeLHi, model.l_hi);
-  if (model.k_lo != NomKLo || model.k_hi != NomKHi || model.step != NomStep || model.vref != 0) begin
+  if (model.k_lo != NomKLo || model.k_hi != NomKHi || model.step != NomStep
+      || model.vref != 0) begin
     tb_error($sformatf(
              "window_rmw: model edges %0d %0d %0d, V_ref %0d",
              model.k_lo,

@@ -469,7 +469,8 @@ task automatic regs_first_cycles();
     end else begin
       u_apb.read(RegLutData, data, i % 2 == 0);
       if (i % 2 == 1 && data !== ref_nominal_word(0)) begin
-        tb_error($sformatf("LUT_DATA 0x%08h with setup in cycle %0d", data, u_apb.last_setup_cycle));
+        tb_error($sformatf(
+                 "LUT_DATA 0x%08h with setup in cycle %0d", data, u_apb.last_setup_cycle));
       end
     end
     if (u_apb.last_setup_cycle != InitCycles - 2 + i % 2) begin
@@ -517,7 +518,7 @@ task automatic regs_holdoff_timing();
     want = stop + 400;
     if (back < want) begin
       tb_error($sformatf(
-               "HOLDOFF write set up in cycle %0d, result in %0d: trig_arm_o back in %0d, not before %0d",
+               "HOLDOFF write in cycle %0d, result in %0d: trig_arm_o back in %0d, before %0d",
                u_apb.last_setup_cycle,
                arrive,
                back,
