@@ -85,6 +85,15 @@ listed with their reasons in ``dv/coverage_waivers.txt``: logic that feeds
 only assertions, functions evaluated at elaboration, and default arms that no
 state encoding reaches. Cover points take no waiver.
 
+The last coverage run (``make test COVERAGE=1 JOBS=4``) took 33 minutes on a
+shared, heavily loaded machine, 17 of them for the five builds. It credited 51
+of the 61 runs and reached 95.1% of lines and 98.3% of branches, with 46 of
+the 55 cover points hit. The two sort unit runs did not build in that run,
+because the runner did not yet compile the lane stage they now use; with that
+fixed they pass on their own but have not been rerun with the whole list. The
+other missed points and the runs that were not credited are listed in
+``dv/tests/known_issues.list``.
+
 Formal proofs and their matching simulation checkers are described in
 ``doc/formal.rst``. The mutant table in ``dv/mutants/mutants.tsv`` holds 30
 deliberate one-line faults, each applied to a copy of the RTL by ``make
