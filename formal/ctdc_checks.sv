@@ -1,5 +1,237 @@
 // Simulation counterparts of the formal properties that the units do not carry themselves.
 
+// HOLDOFF REFERENCE
+// Cycles left until the latest S + HOLDOFF, from the trigger results seen by one arm.
+module ctdc_holdoff_model
+  import ctdc_pkg::*;
+(
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic [HoldoffW-1:0] holdoff_i,
+    input  logic                trig_seen_i,
+    input  logic [    AgeW-1:0] trig_age_i,
+    output logic [HoldoffW-1:0] holdoff_left_o
+);
+  logic [HoldoffW-1:0] holdoff_left_q;
+  logic [HoldoffW-1:0] holdoff_left_d;
+  logic [HoldoffW-1:0] result_left;
+  logic                age_in_range;
+
+  // A result reaches the arm a cycle after the macro presents it, in A + 1, so S + HOLDOFF
+  // lies holdoff - age - 1 cycles ahead and is counted from the next cycle.
+  assign age_in_range = trig_age_i >= AgeW'(1) && trig_age_i <= AgeW'(MaxAge);
+  assign result_left  = holdoff_i - HoldoffW'(age_in_range ? trig_age_i : '0) - HoldoffW'(2);
+
+  always_comb begin
+    holdoff_left_d = (holdoff_left_q != '0) ? holdoff_left_q - HoldoffW'(1) : '0;
+    if (trig_seen_i && result_left > holdoff_left_d) begin
+      holdoff_left_d = result_left;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holdoff_left_q <= '0;
+    end else begin
+      holdoff_left_q <= holdoff_left_d;
+    end
+  end
+
+  assign holdoff_left_o = holdoff_left_q;
+endmodule
+
+// TRIGGER PATH
+module ctdc_path_checks
+  import ctdc_pkg::*;
+#(
+    parameter int unsigned NumCh = 8
+) (
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input lookup_req_t [NumCh-1:0] lookup_i,
+    input ver_t        [NumCh-1:0] version_i,
+    input tp_lane_t    [NumCh-1:0] tp_o
+);
+  `include "ctdc_assert.svh"
+
+  localparam int unsigned Delay = Latency - ReleaseAge;
+
+  logic [NumCh-1:0] release_q    [Delay];
+  logic [NumCh-1:0] release_ovf_q[Delay];
+  ver_t [NumCh-1:0] release_ver_q[Delay];
+  int unsigned      filled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_q <= 0;
+    end else if (filled_q < Delay) begin
+      filled_q <= filled_q + 1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < NumCh; c++) begin
+      release_q[0][c]     <= lookup_i[c].valid;
+      release_ovf_q[0][c] <= lookup_i[c].ovf;
+      release_ver_q[0][c] <= version_i[c];
+    end
+    for (int unsigned k = 1; k < Delay; k++) begin
+      release_q[k]     <= release_q[k-1];
+      release_ovf_q[k] <= release_ovf_q[k-1];
+      release_ver_q[k] <= release_ver_q[k-1];
+    end
+  end
+
+  function automatic int unsigned count_lanes(tp_lane_t [NumCh-1:0] lanes, int unsigned c);
+    int unsigned count;
+    count = 0;
+    for (int unsigned x = 0; x < NumCh; x++) begin
+      count += int'(lanes[x].valid && 32'(lanes[x].ch) == c);
+    end
+    return count;
+  endfunction
+
+  // Every release leaves on tp_o exactly once, Delay cycles later, with its flag and version.
+  for (genvar c = 0; c < NumCh; c++) begin : gen_ch
+    `CTDC_ASSERT(OutputOnce_A, filled_q == Delay |-> count_lanes(tp_o, c) == int'(release_q[Delay-1][c]))
+  end
+
+  for (genvar x = 0; x < NumCh; x++) begin : gen_lane
+    `CTDC_ASSERT(OutputChannel_A, tp_o[x].valid |-> 32'(tp_o[x].ch) < NumCh)
+    `CTDC_ASSERT(OutputPayload_A, filled_q == Delay && tp_o[x].valid && 32'(tp_o[x].ch) < NumCh
+                 |-> tp_o[x].ovf == release_ovf_q[Delay-1][tp_o[x].ch]
+                 && tp_o[x].ver == release_ver_q[Delay-1][tp_o[x].ch])
+  end
+endmodule
+
+// LOOKUP ORDER
+module ctdc_lut_order_checks
+  import ctdc_pkg::*;
+(
+    input logic           clk_i,
+    input logic           rst_ni,
+    input lookup_req_t    lookup_i,
+    input interval_lane_t lane_o
+);
+  `include "ctdc_assert.svh"
+
+  code_t     code_q[LutStages];
+  logic      last_valid_q;
+  code_t     last_code_q;
+  ver_t      last_ver_q;
+  interval_t last_x_q;
+
+  always_ff @(posedge clk_i) begin
+    code_q[0] <= lookup_i.code;
+    for (int unsigned s = 1; s < LutStages; s++) begin
+      code_q[s] <= code_q[s-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_code_q  <= '0;
+      last_ver_q   <= '0;
+      last_x_q     <= '0;
+    end else if (lane_o.valid && !lane_o.ovf) begin
+      last_valid_q <= 1'b1;
+      last_code_q  <= code_q[LutStages-1];
+      last_ver_q   <= lane_o.ver;
+      last_x_q     <= lane_o.x;
+    end
+  end
+
+  // Two lookups of one table version give intervals in the order of their codes.
+  `CTDC_ASSERT(IntervalOrder_A,
+               lane_o.valid && !lane_o.ovf && last_valid_q && lane_o.ver == last_ver_q
+               |-> (code_q[LutStages-1] < last_code_q || lane_o.x >= last_x_q)
+               && (code_q[LutStages-1] > last_code_q || lane_o.x <= last_x_q))
+endmodule
+
+// NOMINAL FILL
+module ctdc_lut_fill_checks
+  import ctdc_pkg::*;
+#(
+    parameter lut_edge_t Edge = '0
+) (
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      init_done_q,
+    input code_t     fill_addr_q,
+    input lut_word_t fill_data
+);
+  `include "ctdc_assert.svh"
+
+  code_t     prev_addr_q;
+  lut_word_t prev_data_q;
+
+  always_ff @(posedge clk_i) begin
+    prev_addr_q <= fill_addr_q;
+    prev_data_q <= fill_data;
+  end
+
+  `CTDC_ASSERT(FillOrder_A, !init_done_q && fill_addr_q != '0
+               |-> fill_addr_q == prev_addr_q + 1'b1 && fill_data >= prev_data_q)
+  `CTDC_ASSERT(FillEdges_A, !init_done_q
+               |-> (fill_addr_q != Edge.k_lo || fill_data == Edge.l_lo)
+               && (fill_addr_q != Edge.k_hi || fill_data == Edge.l_hi))
+endmodule
+
+// CHECK OF A LOADED TABLE
+module ctdc_lut_check_checks
+  import ctdc_pkg::*;
+(
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      start_i,
+    input lut_edge_t edge_i,
+    input logic      read_o,
+    input code_t     addr_o,
+    input lut_word_t rdata_i,
+    input logic      pass_o
+);
+  `include "ctdc_assert.svh"
+
+  localparam int unsigned WideW = LutW + 2;
+
+  logic      read_q;
+  code_t     addr_q;
+  logic      any_q;
+  lut_word_t prev_q;
+  logic      bad_q;
+  logic      bad_word;
+
+  assign bad_word = (addr_q == edge_i.k_lo
+                     && WideW'(edge_i.l_lo) > WideW'(rdata_i) + WideW'(edge_i.step))
+      || (addr_q == edge_i.k_hi && WideW'(rdata_i) > WideW'(edge_i.l_hi) + WideW'(edge_i.step))
+      || (any_q && rdata_i < prev_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+      addr_q <= '0;
+      any_q  <= 1'b0;
+      prev_q <= '0;
+      bad_q  <= 1'b0;
+    end else begin
+      read_q <= read_o;
+      addr_q <= addr_o;
+      if (start_i) begin
+        any_q <= 1'b0;
+        bad_q <= 1'b0;
+      end else if (read_q) begin
+        any_q  <= 1'b1;
+        prev_q <= rdata_i;
+        bad_q  <= bad_q || bad_word;
+      end
+    end
+  end
+
+  // A passing table has its span in order, its words in order and both extensions joined.
+  `CTDC_ASSERT(CheckPassMeansValid_A, pass_o |-> edge_i.k_lo <= edge_i.k_hi && !bad_q)
+endmodule
+
 // ARMING
 module ctdc_arm_checks
   import ctdc_pkg::*;
@@ -20,41 +252,34 @@ module ctdc_arm_checks
   logic                trig_arm_q;
   logic                cal_arm_q;
   logic                result_fall_q;
-  logic [HoldoffW-1:0] holdoff_left_q;
-  logic [HoldoffW-1:0] holdoff_left_d;
-  logic [HoldoffW-1:0] result_left;
-  logic                age_in_range;
+  logic [HoldoffW-1:0] holdoff_left;
 
-  // A result reaches the arm in A + 1, so S + HOLDOFF lies holdoff - age - 1 cycles ahead.
-  assign age_in_range = trig_age_i >= AgeW'(1) && trig_age_i <= AgeW'(MaxAge);
-  assign result_left  = holdoff_i - HoldoffW'(age_in_range ? trig_age_i : '0) - HoldoffW'(2);
-
-  always_comb begin
-    holdoff_left_d = (holdoff_left_q != '0) ? holdoff_left_q - HoldoffW'(1) : '0;
-    if (trig_seen_i && result_left > holdoff_left_d) begin
-      holdoff_left_d = result_left;
-    end
-  end
+  ctdc_holdoff_model u_holdoff (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .holdoff_i     (holdoff_i),
+      .trig_seen_i   (trig_seen_i),
+      .trig_age_i    (trig_age_i),
+      .holdoff_left_o(holdoff_left)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trig_low_q     <= '0;
-      trig_arm_q     <= 1'b0;
-      cal_arm_q      <= 1'b0;
-      result_fall_q  <= 1'b0;
-      holdoff_left_q <= '0;
+      trig_low_q    <= '0;
+      trig_arm_q    <= 1'b0;
+      cal_arm_q     <= 1'b0;
+      result_fall_q <= 1'b0;
     end else begin
-      trig_low_q     <= trig_arm_o ? '0 : (trig_low_q == GapW'(ArmGap) ? trig_low_q : trig_low_q + 1'b1);
-      trig_arm_q     <= trig_arm_o;
-      cal_arm_q      <= cal_arm_o;
-      holdoff_left_q <= holdoff_left_d;
+      trig_low_q <= trig_arm_o ? '0 : (trig_low_q == GapW'(ArmGap) ? trig_low_q : trig_low_q + 1'b1);
+      trig_arm_q <= trig_arm_o;
+      cal_arm_q  <= cal_arm_o;
       if (trig_arm_o) begin
         result_fall_q <= trig_seen_i;
       end
     end
   end
 
-  `CTDC_ASSERT(HoldoffFromStop_A, trig_arm_o |-> holdoff_left_q == '0)
+  `CTDC_ASSERT(HoldoffFromStop_A, trig_arm_o |-> holdoff_left == '0)
   `CTDC_ASSERT(CalRiseGap_A, cal_arm_o && !cal_arm_q |-> result_fall_q || trig_low_q == GapW'(ArmGap))
   `CTDC_ASSERT(TrigRiseGap_A,
                trig_arm_o && !trig_arm_q |-> result_fall_q || trig_low_q == GapW'(ArmGap))
@@ -285,6 +510,8 @@ module ctdc_cdf_checks
 endmodule
 
 // BINDINGS
+// Proofs instantiate the checkers they need, so the bindings are for simulation only.
+`ifndef SYNTHESIS
 bind ctdc_arm ctdc_arm_checks u_arm_checks (.*);
 bind ctdc_ingress ctdc_ingress_checks #(.NumCh(NumCh)) u_ingress_checks (.*);
 bind ctdc_stream_fifo ctdc_stream_fifo_checks #(
@@ -295,3 +522,14 @@ bind ctdc_stream_fifo ctdc_stream_fifo_checks #(
 bind ctdc_sort ctdc_sort_checks #(.NumLanes(NumLanes)) u_sort_checks (.*);
 bind ctdc_hist ctdc_hist_checks u_hist_checks (.*);
 bind ctdc_cdf ctdc_cdf_checks u_cdf_checks (.*);
+bind ctdc_lut_channel ctdc_lut_order_checks u_lut_order_checks (.*);
+bind ctdc_lut ctdc_lut_fill_checks #(.Edge(NomEdge)) u_lut_fill_checks (.*);
+bind ctdc_lut_check ctdc_lut_check_checks u_lut_check_checks (.*);
+bind ctdc_top ctdc_path_checks #(.NumCh(NumCh)) u_path_checks (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_n),
+    .lookup_i (lookup),
+    .version_i(version),
+    .tp_o     (tp_o)
+);
+`endif

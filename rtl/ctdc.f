@@ -10,6 +10,7 @@ rtl/ctdc_lut_pkg.sv
 rtl/ctdc_lut_check.sv
 rtl/ctdc_lut_channel.sv
 rtl/ctdc_lut.sv
+rtl/ctdc_drift_pkg.sv
 rtl/ctdc_gain_mul.sv
 rtl/ctdc_divider.sv
 rtl/ctdc_drift_acc.sv
@@ -18,6 +19,8 @@ rtl/ctdc_lane_stage.sv
 rtl/ctdc_sort.sv
 rtl/ctdc_stream_fifo.sv
 rtl/ctdc_merge.sv
+rtl/ctdc_hist_pkg.sv
+rtl/ctdc_cdf_pkg.sv
 rtl/ctdc_hist.sv
 rtl/ctdc_cdf.sv
 rtl/ctdc_arm.sv
