@@ -48,30 +48,28 @@ function automatic macro_res_t trigger_result(int code, longint present, int age
   return res;
 endfunction
 
-// RELEASE_LOAD
-// A second trigger result arrives in the cycle the first one's lookup starts (S + 57), and is
-// accepted. One cycle earlier it is dropped as a pending collision.
-task automatic release_load();
+// RELEASE_LOAD AND RELEASE_EARLY
+// A second trigger result arrives in the cycle the first one's lookup starts (S + 57) and is
+// accepted, or one cycle earlier and is dropped as a pending collision.
+task automatic release_rounds(bit early);
   longint          edge_cycle;
   longint          stop;
   longint          arrive;
   longint unsigned accepted_before;
   longint unsigned pend_before;
-  longint unsigned want_accepted;
   longint unsigned want_pend;
   int              first_age;
   int              second_age;
-  bit              early;
   logic     [31:0] data;
   int              ages           [4];
+  string           name;
+  name = early ? "release_early" : "release_load";
   tb_start('1);
   ages = '{1, 17, 40, 56};
-  want_accepted = 0;
   want_pend = 0;
   for (int c = 0; c < NumCh; c++) begin
     for (int round = 0; round < 8; round++) begin
-      early = (round >= 4);
-      first_age = early ? round : ages[round%4];
+      first_age = early ? 4 + round : ages[round%4];
       second_age = ages[(round + c) % 4];
       accepted_before = u_sb.accepted;
       pend_before = u_sb.drop_pend;
@@ -81,13 +79,13 @@ task automatic release_load();
       stop = edge_cycle + 2;
       arrive = stop + longint'(ReleaseAge) - (early ? 1 : 0);
       u_macro.inject(c, arrive, trigger_result(556 + int'($urandom % 555), arrive, second_age));
-      wait_presented(400, "release_load");
-      want_accepted += early ? 1 : 2;
+      wait_presented(400, name);
       want_pend += early ? 1 : 0;
       if (u_sb.accepted - accepted_before != (early ? 1 : 2)
           || u_sb.drop_pend - pend_before != (early ? 1 : 0)) begin
         tb_error($sformatf(
-                 "ch %0d round %0d: second result %0d cycles after S, model accepted %0d",
+                 "%s ch %0d round %0d: second result %0d cycles after S, model accepted %0d",
+                 name,
                  c,
                  round,
                  arrive - stop,
@@ -102,9 +100,8 @@ task automatic release_load();
   drain();
   u_apb.read(RegErrPend, data);
   if (longint'(data) != longint'(want_pend)) begin
-    tb_error($sformatf("ERR_PEND %0d, expected %0d", data, want_pend));
+    tb_error($sformatf("%s: ERR_PEND %0d, expected %0d", name, data, want_pend));
   end
-  tb_info($sformatf("release_load: %0d accepted, %0d pending drops", want_accepted, want_pend));
 endtask
 
 // LUT_CLAMP
@@ -217,7 +214,7 @@ endtask
 
 // REBASE_DEFER
 // Events fill consecutive cycles around the earliest rebase cycle, so the rebase waits for the
-// first cycle after them.
+// first cycle after them. Rounds without events take the earliest cycle itself.
 task automatic rebase_defer();
   longint          edge_first;
   longint          out_first;
@@ -230,8 +227,8 @@ task automatic rebase_defer();
   ts_t             offset;
   cyc_t            count;
   tb_start('1);
-  for (int round = 0; round < 4 * NumCh; round++) begin
-    busy = 1 + round % NumCh;
+  for (int round = 0; round < 4 * (NumCh + 1); round++) begin
+    busy = round % (NumCh + 1);
     kind = 1 + round % 3;
     offset = {16'($urandom), $urandom, 24'($urandom)};
     count = {16'($urandom), $urandom};
@@ -245,7 +242,8 @@ task automatic rebase_defer();
       u_macro.trig(c, edge_first + c, longint'($urandom % 32'(TRefFs)));
     end
     out_first = edge_first + 2 + longint'(Latency);
-    setup = out_first + longint'((round / NumCh) % busy) - 5;
+    setup = out_first - 6;
+    if (busy > 0) setup += longint'((round / (NumCh + 1)) % busy);
     want_cycle = out_first + busy;
     rebases_before = u_sb.rebases;
     apb_setup_in(setup);
@@ -274,13 +272,13 @@ task automatic rebase_defer();
     if (kind != 2) check_offset(offset);
   end
   stream_settle("rebase_defer");
-  if (u_sb.stream.rebase_markers != 4 * NumCh) begin
+  if (u_sb.stream.rebase_markers != 4 * (NumCh + 1)) begin
     tb_error($sformatf("rebase_defer: %0d rebase markers", u_sb.stream.rebase_markers));
   end
 endtask
 
 // REBASE_FULL
-// Single-event groups fill the stream FIFO and the output register exactly with the sink
+// Single-event groups fill the stream FIFO, output register included, exactly with the sink
 // stalled. A rebase then finds no free entry and its marker waits, one more event is dropped
 // behind it, and both markers follow the held events once the sink drains.
 task automatic single_events(int count, longint budget);
@@ -312,7 +310,6 @@ task automatic rebase_full();
   longint unsigned        seen_before;
   string                  tail;
   tb_start('1);
-  u_sb.stream.fifo_depth = SpecFifoRecords;
   u_apb.read(RegConfig, data);
   if (32'(data[31:24]) != SpecFifoRecords / 8) begin
     tb_error($sformatf("CONFIG 0x%08h, FIFO depth field expected %0d", data, SpecFifoRecords / 8));
@@ -321,18 +318,21 @@ task automatic rebase_full();
   wait_cycles(4);
 
   // Fill to exactly full
-  single_events(SpecStreamHeld, 200 * SpecStreamHeld);
+  single_events(SpecFifoRecords, 200 * SpecFifoRecords);
   wait_presented(400, "rebase_full fill");
-  if (u_sb.stream.groups_seen != SpecStreamHeld || u_sb.stream.events_seen != SpecStreamHeld) begin
+  if (u_sb.stream.groups_seen != SpecFifoRecords
+      || u_sb.stream.events_seen != SpecFifoRecords) begin
     tb_error($sformatf(
              "rebase_full: %0d groups with %0d events presented, expected %0d single events",
              u_sb.stream.groups_seen,
              u_sb.stream.events_seen,
-             SpecStreamHeld
+             SpecFifoRecords
              ));
   end
   u_apb.read(RegDropEvents, data);
-  if (data != 0) tb_error($sformatf("rebase_full: %0d events dropped before the FIFO is full", data));
+  if (data != 0) begin
+    tb_error($sformatf("rebase_full: %0d events dropped before the FIFO is full", data));
+  end
   if (u_sb.stream.records != 0) tb_error("rebase_full: records left a stalled sink");
 
   // Rebase with no free entry
@@ -353,19 +353,23 @@ task automatic rebase_full();
   single_events(1, 400);
   wait_presented(400, "rebase_full drop");
   u_apb.read(RegDropEvents, data);
-  if (data != 1) tb_error($sformatf("rebase_full: DROP_EVENTS %0d after one event past full", data));
-  if (u_sb.stream.events_seen != seen_before + 1) tb_error("rebase_full: extra event not presented");
+  if (data != 1) begin
+    tb_error($sformatf("rebase_full: DROP_EVENTS %0d after one event past full", data));
+  end
+  if (u_sb.stream.events_seen != seen_before + 1) begin
+    tb_error("rebase_full: extra event not presented");
+  end
 
   // Drain
   stream_settle("rebase_full");
   wait_rebase_done(100);
   tail = kinds_after(u_sb.stream.kind_log.size() - 3, 3);
-  if (u_sb.stream.records != SpecStreamHeld + 2 || tail != "erg") begin
+  if (u_sb.stream.records != SpecFifoRecords + 2 || tail != "erg") begin
     tb_error($sformatf(
              "rebase_full: %0d records ending \"%s\", expected %0d ending \"erg\"",
              u_sb.stream.records,
              tail,
-             SpecStreamHeld + 2
+             SpecFifoRecords + 2
              ));
   end
 endtask
@@ -472,7 +476,8 @@ task automatic window_rmw();
   model.l_hi = model.word[model.k_hi];
   u_apb.write(RegEdgeLLo, model.l_lo);
   u_apb.write(RegEdgeLHi, model.l_hi);
-  if (model.k_lo != NomKLo || model.k_hi != NomKHi || model.step != NomStep || model.vref != 0) begin
+  if (model.k_lo != NomKLo || model.k_hi != NomKHi || model.step != NomStep
+      || model.vref != 0) begin
     tb_error($sformatf(
              "window_rmw: model edges %0d %0d %0d, V_ref %0d",
              model.k_lo,
@@ -519,7 +524,8 @@ endtask
 // DISPATCH
 task automatic run_cover_test(input string name, inout bit found);
   case (name)
-    "release_load": release_load();
+    "release_load": release_rounds(1'b0);
+    "release_early": release_rounds(1'b1);
     "lut_clamp": lut_clamp();
     "rebase_defer": rebase_defer();
     "rebase_full": rebase_full();
