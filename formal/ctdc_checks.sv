@@ -326,7 +326,7 @@ module ctdc_ingress_checks
     assign age         = shown_tag_q - res_q.tag;
     assign wait_cycles = tag_t'(MaxAge) - age;
     assign age_ok      = age >= tag_t'(1) && age <= tag_t'(MaxAge);
-    assign pend_busy   = (age == tag_t'(MaxAge)) ? (due_q != '0) : (due_q[MaxAge-1:1] != '0);
+    assign pend_busy   = due_q != '0;
     assign accept      = res_q.valid && !res_q.cal && age_ok && !pend_busy;
     assign bypass      = accept && wait_cycles == '0;
 

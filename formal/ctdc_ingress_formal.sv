@@ -116,8 +116,8 @@ module ctdc_ingress_formal
     assign age_ok      = age >= tag_t'(1) && age <= tag_t'(MaxAge);
     assign wait_cycles = tag_t'(MaxAge) - age;  // release in S + 57, now is A + 1
 
-    // The pending slot frees in its own release cycle, which an age-56 result also needs.
-    assign pend_busy   = (age == tag_t'(MaxAge)) ? (due_q != '0) : (due_q[DueW-1:1] != '0);
+    // A result in the input register during the release cycle arrived while the other waited.
+    assign pend_busy   = due_q != '0;
     assign accept      = trig && age_ok && !pend_busy;
     assign bypass      = accept && wait_cycles == '0;
 

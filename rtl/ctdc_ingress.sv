@@ -120,9 +120,9 @@ module ctdc_ingress
     assign age_ok         = (age != '0) && (age <= tag_t'(MaxAge));
     assign age_last       = res_q[c].tag == release_tag_q;
 
-    // A waiting trigger frees the register in its release cycle. An age-56 result in that
-    // cycle is still dropped, because only one lookup per channel can start in a cycle.
-    assign pend_free      = ~pend_q[c].valid | pend_due_q[c];
+    // A result that meets a waiting trigger is dropped even in the release cycle, because it
+    // arrived while the other was still waiting.
+    assign pend_free      = ~pend_q[c].valid;
     assign pend_load[c]   = trig & age_ok & ~age_last & pend_free;
     assign bypass[c]      = trig & age_last & ~pend_q[c].valid;
 
@@ -174,7 +174,7 @@ module ctdc_ingress
     end
 
     // ASSERTIONS
-    `CTDC_ASSERT(PendNoOverwrite_A, pend_q[c].valid && !pend_due_q[c] |-> !pend_load[c])
+    `CTDC_ASSERT(PendNoOverwrite_A, pend_q[c].valid |-> !pend_load[c])
     `CTDC_ASSERT(PendDueValid_A, pend_due_q[c] |-> pend_q[c].valid)
     `CTDC_ASSERT(PendDueAtZero_A, pend_q[c].valid |-> pend_due_q[c] == (pend_wait_q == '0))
     `CTDC_ASSERT(OneRelease_A, !(pend_due_q[c] && bypass[c]))
@@ -182,13 +182,13 @@ module ctdc_ingress
     `CTDC_ASSERT(LookupAtRelease_A, lookup_o[c].valid == (pend_due_q[c] || bypass[c]))
     `CTDC_ASSERT(OneOutcome_A,
                  trig |-> $onehot({pend_load[c], bypass[c], err_age_o[c], err_pend_o[c]}))
-    `CTDC_ASSERT(PendReleased_A, pend_due_q[c] && !pend_load[c] |=> !pend_q[c].valid)
+    `CTDC_ASSERT(PendReleased_A, pend_due_q[c] |=> !pend_q[c].valid)
     `CTDC_ASSERT_KNOWN(LookupValidKnown_A, lookup_o[c].valid)
     `CTDC_ASSERT_KNOWN(ResValidKnown_A, res_q[c].valid)
 
     `CTDC_COVER(Bypass_C, bypass[c])
     `CTDC_COVER(Collision_C, err_pend_o[c])
-    `CTDC_COVER(LoadOnRelease_C, pend_load[c] && pend_due_q[c])
+    `CTDC_COVER(DropOnRelease_C, trig && pend_due_q[c] && err_pend_o[c])
     `CTDC_COVER(LoadDue_C, pend_load[c] && age == tag_t'(LastWaitAge))
     `CTDC_COVER(AgeError_C, err_age_o[c])
 
