@@ -99,6 +99,13 @@ module ctdc_gate_tb;
 
   always @(*) now = high_edges - 2;
 
+  // Rising edges seen in reset, so the reset check starts after the assertion has settled
+  integer reset_edges = 0;
+
+  always @(posedge clk) begin
+    if (!rst_ni) reset_edges <= reset_edges + 1;
+  end
+
   // CHECK REPORTING
   integer errors = 0;
 
@@ -196,8 +203,10 @@ module ctdc_gate_tb;
   always @(negedge clk) begin
     if (reset_seen && !rst_ni) begin
       // While in reset every output is low.
-      reset_cycles = reset_cycles + 1;
-      if (control !== 0) fail("control output not low in reset");
+      if (reset_edges > 0) begin
+        reset_cycles = reset_cycles + 1;
+        if (control !== 0) fail("control output not low in reset");
+      end
     end else if (reset_seen && high_edges >= 2) begin
       known_cycles = known_cycles + 1;
       if (^control === 1'bx) fail("control output unknown");
