@@ -39,7 +39,10 @@ def metric(file_name, key, name):
 # ROUTER AND DESIGN SIZE
 metric("5_2_route.json", "detailedroute__route__drc_errors", "drc_violations")
 metric("6_report.json", "finish__design__instance__count__stdcell", "cells")
+metric("6_report.json", "finish__design__instance__count__class:tap_cell", "tap_cells")
+metric("6_report.json", "finish__design__instance__count__macros", "macros")
 metric("6_report.json", "finish__design__instance__area__stdcell", "area_um2")
+metric("6_report.json", "finish__design__instance__area", "area_with_macros_um2")
 
 # TIMING AND ROUTED NETS AT BOTH CORNERS
 signoff_names = ["clock_period_ps", "nets_routed", "nets_unrouted"]
