@@ -1,4 +1,6 @@
 // One-port 2048 x 39 SRAM macro with a registered read, for gate-level simulation.
+`timescale 1ns / 1ps
+
 module fakeram7_2048x39 (
   input             clk,
   input             ce_in,
@@ -9,33 +11,37 @@ module fakeram7_2048x39 (
 );
 
   reg [38:0] mem[0:2047];
+  reg        ce;
+  reg        we;
+  reg [10:0] addr;
+  reg [38:0] wd;
 
   integer word;
 
-  // An unknown enable or address makes the whole array unknown, so X control is never hidden.
+  // Inputs are taken just after the falling edge, because with zero-delay cells the flops that
+  // drive them change in the same time step as the rising edge.
+  always @(negedge clk) begin
+    #0.01;
+    ce   = ce_in;
+    we   = we_in;
+    addr = addr_in;
+    wd   = wd_in;
+  end
+
+  // An unknown enable or address makes the array unknown, so X control is never hidden.
   always @(posedge clk) begin
-    if (ce_in === 1'bx || ce_in === 1'bz) begin
-      rd_out <= {39{1'bx}};
-      for (word = 0; word < 2048; word = word + 1) begin
-        mem[word] <= {39{1'bx}};
-      end
-    end else if (ce_in) begin
-      if (we_in !== 1'b0 && we_in !== 1'b1) begin
+    if (ce !== 1'b0) begin
+      if (ce !== 1'b1 || (we !== 1'b0 && we !== 1'b1) || ^addr === 1'bx) begin
         rd_out <= {39{1'bx}};
-        for (word = 0; word < 2048; word = word + 1) begin
-          mem[word] <= {39{1'bx}};
-        end
-      end else if (^addr_in === 1'bx) begin
-        rd_out <= {39{1'bx}};
-        if (we_in) begin
+        if (we !== 1'b0) begin
           for (word = 0; word < 2048; word = word + 1) begin
             mem[word] <= {39{1'bx}};
           end
         end
-      end else if (we_in) begin
-        mem[addr_in] <= wd_in;
+      end else if (we) begin
+        mem[addr] <= wd;
       end else begin
-        rd_out <= mem[addr_in];
+        rd_out <= mem[addr];
       end
     end
   end

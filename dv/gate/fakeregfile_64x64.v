@@ -1,4 +1,6 @@
 // Register file macro with one read and one masked write port, for gate-level simulation.
+`timescale 1ns / 1ps
+
 module fakeregfile_64x64 (
   input             rclk,
   input             wclk,
@@ -12,28 +14,54 @@ module fakeregfile_64x64 (
 );
 
   reg [63:0] mem[0:63];
+  reg        ren;
+  reg        wen;
+  reg [ 5:0] raddr;
+  reg [ 5:0] waddr;
+  reg [63:0] wdata;
+  reg [63:0] wmask;
 
   integer word;
 
+  // Inputs are taken just after the falling edge, because with zero-delay cells the flops that
+  // drive them change in the same time step as the rising edge.
+  always @(negedge rclk) begin
+    #0.01;
+    ren   = ren_in;
+    raddr = raddr_in;
+  end
+
+  always @(negedge wclk) begin
+    #0.01;
+    wen   = wen_in;
+    waddr = waddr_in;
+    wdata = wdata_in;
+    wmask = wmask_in;
+  end
+
   // WRITE
-  // An unknown enable or address makes the whole array unknown, so X control is never hidden.
+  // An unknown enable or address makes the array unknown, so X control is never hidden.
   always @(posedge wclk) begin
-    if (wen_in !== 1'b0 && (wen_in !== 1'b1 || ^waddr_in === 1'bx)) begin
-      for (word = 0; word < 64; word = word + 1) begin
-        mem[word] <= {64{1'bx}};
+    if (wen !== 1'b0) begin
+      if (wen !== 1'b1 || ^waddr === 1'bx) begin
+        for (word = 0; word < 64; word = word + 1) begin
+          mem[word] <= {64{1'bx}};
+        end
+      end else begin
+        mem[waddr] <= (mem[waddr] & ~wmask) | (wdata & wmask);
       end
-    end else if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
 
   // READ
-  // A read of the word written at the same edge returns the old word.
+  // The macro leaves a read of the word being written undefined, so it reads X.
   always @(posedge rclk) begin
-    if (ren_in !== 1'b0 && (ren_in !== 1'b1 || ^raddr_in === 1'bx)) begin
-      rdata_out <= {64{1'bx}};
-    end else if (ren_in) begin
-      rdata_out <= mem[raddr_in];
+    if (ren !== 1'b0) begin
+      if (ren !== 1'b1 || ^raddr === 1'bx || (wen !== 1'b0 && waddr === raddr)) begin
+        rdata_out <= {64{1'bx}};
+      end else begin
+        rdata_out <= mem[raddr];
+      end
     end
   end
 
