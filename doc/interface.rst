@@ -25,8 +25,8 @@ small       2            1
 =========== ============ ============ ==========================================
 
 Channel ``c`` belongs to calibration engine ``c mod NumEng``. The stream FIFO
-holds 72 records in the large build and 66 in the small one (``FIFO_DEPTH``
-in CONFIG).
+holds 576 records in the large build and 192 in the small one (NumCh + 1 banks
+of 64 records). CONFIG reports the depth in units of 8 records.
 
 Clock, reset and cycle numbering
 --------------------------------
@@ -352,6 +352,47 @@ loaded through the LUT window becomes valid only by a SHADOW_LOADED command and
 is then swapped only by the SWAP register, whatever AUTO_SWAP says. The swap
 interrupt is raised on every swap.
 
+Check of a loaded table
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A SHADOW_LOADED command does not make the table valid at once. The block first
+checks the shadow bank and its edge registers, while lookups go on using the
+active bank. The check reads the words L[k_lo] to L[k_hi] one per cycle and
+passes when all of these hold:
+
+* k_lo <= k_hi
+* L[k - 1] <= L[k] for every k_lo < k <= k_hi
+* L_lo <= L[k_lo] + w, so the extension below the span joins the table
+  without a step down
+* L[k_hi] <= L_hi + w, so the extension above the span does the same
+
+The sums are taken without wrap. Every channel has its own check, so a command
+may name several channels.
+
+Below, T is the cycle in which ``pready_o`` ends an accepted SHADOW_LOADED
+write. From cycle T + 1 the channel reads ``SHADOW_VALID`` and
+``GAIN_READY`` clear, ``CH_STATUS.CHECK_BUSY`` set and ``CAL_STATE`` Idle, so a
+table that was already valid or Ready is checked again and cannot be swapped
+while the check runs.
+
+With n = k_hi - k_lo + 1 the check ends in cycle E = T + n + 4, or E = T + 2
+when k_lo > k_hi, so never later than the bound of cycle T + 2,060. In cycle E
+``CHECK_BUSY`` reads 0, and a table that passes already has ``SHADOW_VALID``
+set. A table that fails leaves ``SHADOW_VALID`` clear and has the sticky
+``CH_STATUS.LOAD_FAIL`` and ``IRQ_STATUS.LOAD_FAIL`` set in cycle E. A SWAP of
+the channel is then refused as for any invalid shadow. After a pass
+``CAL_STATE`` reads Ready and the scheduler skips the channel until the table
+is swapped in. After a failure it reads Idle, so the channel can be calibrated
+again.
+
+While its check runs a channel is not selected for calibration, and LUT_DATA or
+EDGE accesses to its shadow bank and a further SHADOW_LOADED command for it are
+refused. Its active bank stays readable through the window. A SHADOW_LOADED
+command before ``STATUS.INIT_DONE`` is refused. After reset the edge registers
+of bank 1 hold k_lo = 2047, k_hi = 0 and zero in the other fields, so a check of
+a bank that was never loaded fails whatever its RAM holds. A reset discards a
+check in progress.
+
 Drift tracking
 --------------
 
@@ -423,26 +464,29 @@ interrupt is raised, and a gap marker becomes pending. While a gap marker is
 pending, every further dropped group adds its size to the marker's count and
 gives the marker its last timestamp.
 
-A pending gap marker is written in the same cycle as the next group that is
-kept, ahead of it, or on its own once the FIFO has room for the marker and a
-full group of NumCh records. A run of dropped groups with no kept event or
-rebase marker between them is therefore logged as one gap marker. A pending
-rebase marker is written as soon as the markers ahead of it have been written
-and it fits. Records leave in the order of the events they describe, so the
-stream is nondecreasing in time between rebase markers. The trigger-position
-bus never waits for the FIFO. With ``axis_tready_i`` held high, no group is
-ever dropped.
+A pending gap marker is written ahead of the next group that is kept. It is
+also written on its own in any cycle that starts with room for the marker and
+a full group of NumCh records, even when that cycle's group is dropped. A run
+of dropped groups with no kept event or rebase marker between them is
+therefore logged as one gap marker. A pending rebase marker is written as soon
+as the markers ahead of it have been written and it fits. Records leave in the
+order of the events they describe, so the stream is nondecreasing in time
+between rebase markers. The trigger-position bus never waits for the FIFO.
+With ``axis_tready_i`` held high, no group is ever dropped.
 
-Room is counted as the free entries at the start of the cycle, at most NumCh +
-1 records are written in one cycle, and the AXI4-Stream output register holds
-one record beyond the FIFO depth.
+Room is the FIFO depth less every record the FIFO holds, the one in the
+AXI4-Stream output register included, counted at the start of the cycle. A
+beat accepted in cycle n frees one record of room from cycle n + 1. At most
+NumCh + 1 records are written in one cycle. Two or more markers are pending
+only while the room is at most NumCh + 1, so the markers and a group that fit
+the room never exceed that.
 
 Rebase
 ------
 
 Loading the cycle counter or applying a new offset is a rebase. Software
 stages the new values (CNT_LOAD, OFFSET) and writes REBASE. The block then
-picks the first cycle T with T >= w + 5, where w is the setup cycle of the
+picks the first cycle T with T >= w + 6, where w is the setup cycle of the
 REBASE write, in which no event is presented on ``tp_o``. In cycle T:
 
 * a counter load makes ``cycle_o`` equal the loaded value in cycle T
@@ -488,15 +532,47 @@ Registers
 APB4 timing
 ~~~~~~~~~~~
 
-The block samples the setup phase and answers in the first access cycle with
-no wait state, except for LUT_DATA and the EDGE registers, which hold
-``pready_o`` low until the window access has been done. A write takes effect
-at the rising edge that ends the setup phase. A read returns the value the
-register had in the setup cycle. ``pslverr_o`` is set with ``pready_o`` for
-an unmapped address, a write to a read-only register, and a refused access. A
-refused or erroring write changes nothing. ``pprot_i`` is ignored. Byte lanes
-with ``pstrb_i`` low are left unchanged on writable registers and count as
-zero on W1C and command registers. Reads of write-only registers return 0.
+The block registers the setup phase and decodes the access from those flops in
+the first access cycle, so every transfer has at least one wait state. With
+the setup phase in cycle n (``psel_i`` high, ``penable_i`` low), a transfer to
+any register other than LUT_DATA and EDGE_KLO to EDGE_STEP runs as follows.
+
+========= ====================================================================
+Cycle     What happens
+========= ====================================================================
+n         setup phase, sampled at the rising edge that ends it
+n + 1     first access cycle, with ``pready_o`` low; the access is decoded and
+          checked against the state of this cycle
+n + 2     ``pready_o`` is high for this cycle only, with ``pslverr_o`` and
+          ``prdata_o``; a write holds its new value and a command is accepted
+========= ====================================================================
+
+A write takes effect at the rising edge that ends cycle n + 1, so the
+register reads its new value from cycle n + 2. A read returns the value the
+register had in cycle n + 1. In particular:
+
+* CNT_LO returns ``cycle_o`` of cycle n + 1, and the same read latches bits
+  47:32 of that value into CNT_HI, which reads it from cycle n + 2.
+* A write to an RC counter leaves it holding the increments of cycle n + 1
+  only.
+* A W1C write of a bit in IRQ_STATUS or CH_STATUS and a hardware set of that
+  bit in cycle n + 1 leave the bit set.
+* Refusals are decided on the state of cycle n + 1 (CAL_STATE, CHECK_BUSY,
+  SHADOW_VALID, GAIN_READY, REBASE_BUSY, INIT_DONE, LUT_SEL).
+
+LUT_DATA and EDGE_KLO to EDGE_STEP are checked in cycle n + 1 as well, and a
+refused access is answered in cycle n + 2. An accepted access sends its window
+request in cycle n + 2 and holds it until the LUT acknowledges it, and
+``pready_o`` rises in the cycle after the acknowledge, so such a transfer has
+at least two wait states. A read returns the word of the acknowledge cycle. A
+partly strobed write takes two window accesses. EDGE_VREF is answered like a
+plain register.
+
+``pslverr_o`` is set with ``pready_o`` for an unmapped address, a write to a
+read-only register, and a refused access. A refused or erroring write changes
+nothing. ``pprot_i`` is ignored. Byte lanes with ``pstrb_i`` low are left
+unchanged on writable registers and count as zero on W1C and command
+registers. Reads of write-only registers return 0.
 
 Map
 ~~~
@@ -521,7 +597,7 @@ Widths of per-channel fields are NumCh bits, bit c for channel c.
      - CONFIG
      - RO
      - build
-     - [7:0] NumCh, [15:8] NumEng, [23:16] latency 72, [31:24] FIFO depth
+     - [7:0] NumCh, [15:8] NumEng, [23:16] latency 72, [31:24] FIFO depth / 8
    * - 0x008
      - CTRL
      - RW
@@ -576,12 +652,12 @@ Widths of per-channel fields are NumCh bits, bit c for channel c.
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] AGE_ERR, [1] PEND_ERR, [2] CAL_PASS, [3] CAL_FAIL, [4] STARVED, [5] DRIFT, [6] DROP, [7] SWAP, [8] REBASE
+     - [0] AGE_ERR, [1] PEND_ERR, [2] CAL_PASS, [3] CAL_FAIL, [4] STARVED, [5] DRIFT, [6] DROP, [7] SWAP, [8] REBASE, [9] LOAD_FAIL
    * - 0x034
      - IRQ_ENABLE
      - RW
      - 0
-     - [8:0] as IRQ_STATUS
+     - [9:0] as IRQ_STATUS
    * - 0x038
      - ERR_AGE
      - RC
@@ -641,7 +717,7 @@ Widths of per-channel fields are NumCh bits, bit c for channel c.
      - CNT_LO
      - RO
      - 
-     - [31:0] ``cycle_o`` in the setup cycle; the read latches [47:32] into CNT_HI
+     - [31:0] ``cycle_o`` in the first access cycle; the read latches [47:32] into CNT_HI
    * - 0x06C
      - CNT_HI
      - RO
@@ -721,7 +797,7 @@ Widths of per-channel fields are NumCh bits, bit c for channel c.
      - CH_STATUS
      - RO, W1C
      - 0
-     - [7:0] VERSION, [8] ACTIVE_BANK, [11:9] CAL_STATE, [12] SHADOW_VALID, [13] GAIN_READY, [14] NO_REF, [15] STARVED (W1C), [16] FAIL_SAT (W1C), [17] FAIL_SPAN (W1C), [18] FAIL_TOTAL (W1C), [19] DRIFT_FAULT (W1C)
+     - [7:0] VERSION, [8] ACTIVE_BANK, [11:9] CAL_STATE, [12] SHADOW_VALID, [13] GAIN_READY, [14] NO_REF, [15] STARVED (W1C), [16] FAIL_SAT (W1C), [17] FAIL_SPAN (W1C), [18] FAIL_TOTAL (W1C), [19] DRIFT_FAULT (W1C), [20] CHECK_BUSY, [21] LOAD_FAIL (W1C)
    * - 0x104 + 0x10 c
      - CH_GAIN
      - RO
@@ -743,6 +819,9 @@ These accesses end with PSLVERR and have no effect:
 * a LUT_DATA or EDGE access to the shadow bank while the channel is in Drain,
   Collect, Scan or Settle
 * a SHADOW_LOADED command for a channel in Drain, Collect, Scan or Settle
+* a LUT_DATA or EDGE access to the shadow bank of a channel whose loaded-table
+  check runs, and a SHADOW_LOADED command naming such a channel (then no
+  channel is marked)
 * a SWAP command naming a channel without both SHADOW_VALID and GAIN_READY
   (then no channel swaps)
 * a REBASE write while STATUS.REBASE_BUSY is set
@@ -769,7 +848,7 @@ Where requests meet
    * - W1C of an IRQ_STATUS or CH_STATUS bit and a hardware set of it
      - the bit stays set
    * - APB write of TRIG_EN, CAL_EN, HOLDOFF, M and the logic that uses them
-     - the new value is used from the next cycle; M, BIN_SHIFT and CAL_TIMEOUT are sampled at the start of a collection, SPAN_MIN and SPAN_MAX at the start of its scan, and HOLDOFF in cycle A + 1 for a trigger result presented in cycle A
+     - the new value is used from the cycle in which ``pready_o`` rises; M, BIN_SHIFT and CAL_TIMEOUT are sampled at the start of a collection, SPAN_MIN and SPAN_MAX at the start of its scan, and HOLDOFF in cycle A + 1 for a trigger result presented in cycle A
    * - CAL_EN cleared during a calibration
      - the calibration runs to its end; the channel is not visited again
    * - swap and a lookup on the channel
@@ -778,6 +857,10 @@ Where requests meet
      - the lookup goes first; the read waits for a cycle with no lookup on that channel
    * - LUT window and calibration of the channel
      - refused as listed above
+   * - loaded-table check and a LUT window access, SHADOW_LOADED or SWAP of the channel
+     - shadow accesses and SHADOW_LOADED are refused, the SWAP is refused because ``SHADOW_VALID`` is clear, active-bank reads proceed
+   * - loaded-table check and the calibration scheduler
+     - the channel is skipped until the check ends
    * - SWAP command and an automatic swap of the same channel
      - at most one swap happens; if the automatic one came first, the command is refused
    * - rebase and events in flight
@@ -785,7 +868,7 @@ Where requests meet
    * - REBASE while a rebase marker is pending
      - refused
    * - counter load and CNT_LO read
-     - the read returns the value of the setup cycle
+     - the read returns the value of the first access cycle
 
 Errors
 ------
@@ -802,6 +885,7 @@ bin at its limit, span out of limits, total    table fails, no swap, CAL_FAIL in
 no hit for CAL_TIMEOUT windows                 collection aborted, STARVED, interrupt, next channel
 drift fault                                    previous gain kept, DRIFT_FAULT, DRIFT interrupt
 stream FIFO full                               group dropped, DROP_EVENTS, gap marker, DROP interrupt
+loaded table not monotone or not joined        stays invalid, LOAD_FAIL, LOAD_FAIL interrupt
 ============================================== ===================================================
 
 The age of a result presented in cycle A with tag t is (A - t) mod 128, so a

@@ -157,6 +157,20 @@ task automatic ch_status(int c, output logic [31:0] status);
   u_apb.read(reg_ch_status(c), status);
 endtask
 
+// A table loaded through the window becomes valid only when its check ends.
+task automatic wait_load_checked(int c);
+  logic   [31:0] status;
+  longint        start;
+  start = cyc;
+  do begin
+    ch_status(c, status);
+    if (cyc > start + longint'(LoadCheckLimit) + 64) begin
+      tb_error($sformatf("channel %0d: loaded-table check still busy", c));
+      return;
+    end
+  end while (status[ChStatusCheckBusy]);
+endtask
+
 function automatic int unsigned st_state(logic [31:0] status);
   return 32'(status[StCalState+:3]);
 endfunction
@@ -715,7 +729,7 @@ task automatic cal_swaps_timed();
     lut_write_bank(0, !status[StActiveBank], table_next);
     sb_load(0, version + 1, table_next);
     u_apb.write(RegShadowLoaded, 1);
-    wait_cycles(4);
+    wait_load_checked(0);
     ch_status(0, status);
     if (!status[StShadowValid] || !status[StGainReady]) begin
       tb_error($sformatf("window-loaded table without reference not ready: 0x%08h", status));
@@ -782,14 +796,14 @@ task automatic cal_swaps_manual();
   lut_write_bank(0, !status[StActiveBank], other);
   sb_load(0, version + 2, other);
   u_apb.write(RegShadowLoaded, 1);
-  wait_cycles(4);
+  wait_load_checked(0);
   u_apb.write(RegSwap, 1);
   wait_cycles(4);
   ch_status(0, status);
   lut_write_bank(0, !status[StActiveBank], stored);
   sb_load(0, version + 3, stored);
   u_apb.write(RegShadowLoaded, 1);
-  wait_cycles(4);
+  wait_load_checked(0);
   ch_status(0, status);
   if (!status[StShadowValid] || status[StGainReady]) begin
     tb_error($sformatf("restored table with a reference must wait for its gain: 0x%08h", status));
@@ -975,6 +989,7 @@ task automatic drift_accuracy();
       check_gain(c, longint'(drift_model[c].gain), $sformatf("drift %0d ppm", drift_ppm[i]));
     end
     u_sb.stats_reset();
+    u_sb.log_en = 1'b1;
     outside = 0;
     for (int c = 0; c < NumCh; c++) if (mask[c]) outside -= trig_outside[c];
     trigger_traffic(mask, 20_000, 2_000_000);
@@ -993,6 +1008,11 @@ task automatic drift_accuracy();
     if (u_sb.err_count < 20_000) tb_error($sformatf("only %0d timed events", u_sb.err_count));
     if (rms > 2000.0) tb_error($sformatf("rms error %.1f fs above 2.0 ps", rms));
     if (outside == 0) tb_error("no code fell outside the calibrated span");
+
+    // The drift target has no peak figure, so the script checks the rms alone.
+    stats_open($sformatf("drift_%0dppm", drift_ppm[i]));
+    dump_events(rms, peak, u_sb.err_count);
+    run_stats("--no-tables --min-events 20000 --rms-max 2000 --peak-max inf");
   end
   drift_follow_en = 1'b0;
   disable fork;
