@@ -107,7 +107,7 @@ if {$stage eq "synth"} {
   }
   add_figure cells $cells
   add_figure area_um2 $area
-  add_figure macros [llength [get_cells -hierarchical -filter {ref_name =~ fakeram*}]]
+  add_figure macros [llength [get_cells -hierarchical -filter {ref_name =~ fake*}]]
 } else {
   load_design 6_final.odb 6_final.sdc
   set_propagated_clock [all_clocks]
