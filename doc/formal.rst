@@ -97,6 +97,9 @@ Every lane payload kept                                      ctdc_sort        ct
 Records leave in write order, each once                      ctdc_stream_fifo ctdc_stream_fifo      smtbmc yices k = 6        PASS   ``RecordOrder_A``
 No overflow, no beat from an empty FIFO                      ctdc_stream_fifo ctdc_stream_fifo      smtbmc yices k = 6        PASS   ``NoOverflow_A``, ``NoUnderflow_A``
 TVALID and TDATA held until TREADY                           ctdc_stream_fifo ctdc_stream_fifo      smtbmc yices k = 6        PASS   ``AxisHold_A``
+Events dropped = logged in written gaps + pending            ctdc_merge       ctdc_merge_stream     smtbmc yices k = 3        PASS   ``DropsLogged_A``, ``DropsNotOverLogged_A``
+Every gap marker counts at least one event                   ctdc_merge       ctdc_merge_stream     smtbmc yices k = 3        PASS   ``GapNotEmpty_A``, ``PendingNotEmpty_A``
+tp_o group one base step on, in time order                   ctdc_merge       ctdc_merge_stream     smtbmc yices k = 3        PASS   ``GroupInBase_A``
 Arms never high together                                     ctdc_arm         ctdc_arm              smtbmc yices k = 6        PASS   ``a_arms_exclusive``
 Arms low until initialization ends                           ctdc_arm         ctdc_arm              smtbmc yices k = 6        PASS   ``a_low_before_init``
 Trigger result lowers the trigger arm two cycles             ctdc_arm         ctdc_arm              smtbmc yices k = 6        PASS   ``a_result_lowers``
@@ -155,6 +158,9 @@ ctdc_sort        Valid input lanes carry different channels                     
 ctdc_stream_fifo Group packed from lane 0, ``group_size_i`` its size             Sort output, asserted as ``GroupSize_A``
 ctdc_stream_fifo ``mark_i`` only after the previous marker is written            A REBASE write is refused until then, asserted as ``OneRebasePending_A``
 ctdc_stream_fifo ``mark_i`` with a rebase record and an empty group              The rebase cycle presents no event, asserted as ``MarkRecKind_A``
+ctdc_merge       Valid input lanes never share a channel                         Lane x carries channel x
+ctdc_merge       Fewer than 2^48 - 1 cycles since the last base load             On state, so it ends longer traces, to keep epoch time unwrapped
+ctdc_merge       A pending gap marker counts fewer than 2^31 events              On state, so it ends longer traces, to keep counts unsaturated
 ctdc_arm         ``holdoff_i`` at least 64                                       HOLDOFF register floor, asserted as ``a_holdoff_floor``
 lut_order        No code k + 1 past 2,047                                        The pair needs two codes
 lut_order        The two words read stand for one valid table (below)            The hypothesis of the lemma
@@ -208,9 +214,21 @@ Coverage of the invariants
 
 Not covered by proofs:
 
-* Stream order through ``ctdc_merge`` as a whole (time order of the records
-  written between rebase markers, and that every dropped event is counted in
-  exactly one gap marker). No harness exists yet.
+* Time order of the records written into the stream FIFO between rebase
+  markers, through the whole merge. ``ctdc_merge_stream_check`` states it as
+  ``StreamWriteOrder_A`` with its support assertions (``CheckOrder`` set), but
+  its k-induction did not finish in 10 minutes with yices, bitwuzla or
+  boolector, nor with abc pdr, and at k = 1 it fails on a support assertion,
+  so those assertions are unproved and not yet run in simulation. The proof
+  covers the parts it rests on: every group on ``tp_o`` is in time order and
+  exactly one base step after the one before it, counted from the last base
+  load. ``StreamOrdered_A`` checks the output order in simulation.
+* Gap accounting and group order are proved on the records written into the
+  FIFO, not on AXI4-Stream beats. ``ctdc_stream_fifo`` proves that the
+  records leave in write order, each once, and the two proofs are not joined.
+* The merge proof assumes an epoch shorter than 2^48 - 1 cycles and gap
+  markers of fewer than 2^31 events, so that neither the relative time nor a
+  lost count wraps or saturates.
 * The edge registers of an engine table (k_lo <= k_hi, L_lo = L[k_lo] and
   L_hi = L[k_hi] on a passing result), and that the RAM holds the words the
   scan wrote until the swap. Simulation compares engine tables and edges with
@@ -263,4 +281,7 @@ the wrong channel (``ctdc_path``), a below-span compare that includes k_lo,
 the extrapolation sign swapped and the k_lo <= k_hi condition dropped
 (``ctdc_lut_order``), a fill word forced to 0 at the top and an L_lo taken
 one code late (``ctdc_lut_fill``), and in the check a reversed order compare,
-a reversed upper-join compare and an address step of two (``ctdc_lut_check``).
+a reversed upper-join compare and an address step of two (``ctdc_lut_check``). In the merge stream proof, the borrow of the
+offset subtraction taking the wrong base fails ``GroupInBase_A`` (a 10-cycle
+trace from reset), and a gap after a rebase grown from the count of the gap
+before it fails ``DropsLogged_A`` in the induction step.

@@ -4,7 +4,7 @@ module ctdc_merge_stream_check
   import ctdc_merge_pkg::*;
 #(
     parameter int unsigned NumCh = 8,
-    parameter bit CheckOrder = 1'b1,
+    parameter bit CheckOrder = 1'b0,
     localparam int unsigned NumBanks = NumCh + 1,
     localparam int unsigned SlotW = $clog2(MaxMarks + NumCh + 1)
 ) (
