@@ -217,9 +217,9 @@ Not covered by proofs:
 * Time order of the records written into the stream FIFO between rebase
   markers, through the whole merge. ``ctdc_merge_stream_check`` states it as
   ``StreamWriteOrder_A`` with its support assertions (``CheckOrder`` set), but
-  its k-induction did not finish in 10 minutes with yices, bitwuzla or
-  boolector, nor with abc pdr, and at k = 1 it fails on a support assertion,
-  so those assertions are unproved and not yet run in simulation. The proof
+  its k-induction at k = 2 and 3 did not finish within 2 to 10 minutes with
+  yices, bitwuzla or boolector, nor did abc pdr, so those assertions are
+  unproved. The checker is not yet bound in the testbench. The proof
   covers the parts it rests on: every group on ``tp_o`` is in time order and
   exactly one base step after the one before it, counted from the last base
   load. ``StreamOrdered_A`` checks the output order in simulation.

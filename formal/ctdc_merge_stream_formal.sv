@@ -1,4 +1,12 @@
 // Stream log order and gap accounting of the records written into the stream FIFO of the merge.
+// Immediate in proofs, so that the induction assumes each check in its own step.
+`ifdef SYNTHESIS
+`define CTDC_STREAM_CHECK(name, expr) always_comb if (rst_ni) name : assert (expr);
+`else
+`define CTDC_STREAM_CHECK(name, expr) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) expr);
+`endif
+
 module ctdc_merge_stream_check
   import ctdc_pkg::*;
   import ctdc_merge_pkg::*;
@@ -127,7 +135,8 @@ module ctdc_merge_stream_check
   owed_t owed_q;
   owed_t pending;
 
-  assign pending = (pre_valid_i ? OwedW'(pre_lost_i) : '0) + (post_valid_i ? OwedW'(post_lost_i) : '0);
+  assign pending = (pre_valid_i ? OwedW'(pre_lost_i) : '0)
+                 + (post_valid_i ? OwedW'(post_lost_i) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,11 +147,11 @@ module ctdc_merge_stream_check
   end
 
   if (CheckOrder) begin : gen_order
-    StreamWriteOrder_A : assert property (@(posedge clk_i) !rst_ni || in_order);
+    `CTDC_STREAM_CHECK(StreamWriteOrder_A, in_order)
   end
-  GapNotEmpty_A : assert property (@(posedge clk_i) !rst_ni || gap_counted);
-  DropsLogged_A : assert property (@(posedge clk_i) !rst_ni || owed_q == pending);
-  DropsNotOverLogged_A : assert property (@(posedge clk_i) !rst_ni || !owed_q[OwedW-1]);
+  `CTDC_STREAM_CHECK(GapNotEmpty_A, gap_counted)
+  `CTDC_STREAM_CHECK(DropsLogged_A, owed_q == pending)
+  `CTDC_STREAM_CHECK(DropsNotOverLogged_A, !owed_q[OwedW-1])
 
   // INDUCTION SUPPORT
   // Group events sit in the cycle before the base, written and pending ones at least two back.
@@ -158,33 +167,32 @@ module ctdc_merge_stream_check
       if (group_i[x].valid) begin
         group_ok &= (group_i[x].ts - cur_start) >> FracW == TsW'(cycles_q - cyc_t'(1));
         if (x > 0) begin
-          group_ok &= group_i[x-1].valid && (group_i[x].ts - cur_start) >= (group_i[x-1].ts - cur_start);
+          group_ok &= group_i[x-1].valid
+              && (group_i[x].ts - cur_start) >= (group_i[x-1].ts - cur_start);
         end
       end
     end
   end
 
-  GroupInBase_A : assert property (@(posedge clk_i) !rst_ni || group_ok);
-  EpochWithMarker_A : assert property (@(posedge clk_i) !rst_ni
-      || old_epoch_q == (state_i inside {RebaseMark, RebaseWait}));
-  RebasePendingWait_A : assert property (@(posedge clk_i) !rst_ni
-      || rebase_valid_i == (state_i == RebaseWait));
-  MarkSlotEmpty_A : assert property (@(posedge clk_i) !rst_ni
-      || state_i != RebaseMark || !group_i[0].valid);
-  PostWithRebase_A : assert property (@(posedge clk_i) !rst_ni || !post_valid_i
-      || rebase_valid_i);
+  `CTDC_STREAM_CHECK(GroupInBase_A, group_ok)
+  `CTDC_STREAM_CHECK(EpochWithMarker_A,
+                     old_epoch_q == (state_i inside {RebaseMark, RebaseWait}))
+  `CTDC_STREAM_CHECK(RebasePendingWait_A, rebase_valid_i == (state_i == RebaseWait))
+  `CTDC_STREAM_CHECK(MarkSlotEmpty_A, state_i != RebaseMark || !group_i[0].valid)
+  `CTDC_STREAM_CHECK(PostWithRebase_A, !post_valid_i || rebase_valid_i)
   if (CheckOrder) begin : gen_order_support
-    LastBeforeBase_A : assert property (@(posedge clk_i) !rst_ni || !last_valid_q || old_epoch_q
-        || before_base(last_rel_q, cycles_q, 2));
-    PreBeforeBase_A : assert property (@(posedge clk_i) !rst_ni || !pre_valid_i || old_epoch_q
-        || before_base(pre_ts_i - cur_start, cycles_q, 2));
-    PreAfterLast_A : assert property (@(posedge clk_i) !rst_ni || !pre_valid_i || !last_valid_q
-        || pre_ts_i - write_start >= last_rel_q);
-    PostBeforeBase_A : assert property (@(posedge clk_i) !rst_ni || !post_valid_i
-        || before_base(post_ts_i - cur_start, cycles_q, 2));
+    `CTDC_STREAM_CHECK(LastBeforeBase_A,
+                       !last_valid_q || old_epoch_q || before_base(last_rel_q, cycles_q, 2))
+    `CTDC_STREAM_CHECK(PreBeforeBase_A,
+                       !pre_valid_i || old_epoch_q
+                       || before_base(pre_ts_i - cur_start, cycles_q, 2))
+    `CTDC_STREAM_CHECK(PreAfterLast_A,
+                       !pre_valid_i || !last_valid_q || pre_ts_i - write_start >= last_rel_q)
+    `CTDC_STREAM_CHECK(PostBeforeBase_A,
+                       !post_valid_i || before_base(post_ts_i - cur_start, cycles_q, 2))
   end
-  PendingNotEmpty_A : assert property (@(posedge clk_i) !rst_ni
-      || ((!pre_valid_i || pre_lost_i != '0) && (!post_valid_i || post_lost_i != '0)));
+  `CTDC_STREAM_CHECK(PendingNotEmpty_A,
+                     (!pre_valid_i || pre_lost_i != '0) && (!post_valid_i || post_lost_i != '0))
 
 endmodule
 
