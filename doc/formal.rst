@@ -58,7 +58,7 @@ with NumCh = 1. The nominal fill proof runs ``ctdc_lut`` with one channel.
 Results
 -------
 
-All thirteen proofs and both equivalence checks pass. One run of
+All fourteen proofs and both equivalence checks pass. One run of
 ``scripts/formal.sh`` took 124 s on the shared machine, with eqy on 2 cores.
 The longest proofs were ``ctdc_lut_order`` (21 s), ``ctdc_stream_fifo``
 (21 s), ``ctdc_hist`` (8 s) and ``ctdc_sort_4`` (7 s), every other proof took
@@ -141,8 +141,11 @@ new checkers fire in simulation.
 Assumptions
 -----------
 
-Every assumption restricts inputs only and can be met in every state by an
-idle input, so none of them can cut a trace short.
+Every assumption but two restricts inputs only and can be met in every state
+by an idle input, so it cannot cut a trace short. The two exceptions are in the
+merge stream proof, which bounds the cycles since the last base load and the
+count of a pending gap marker. Both bounds are far beyond any real trace, but
+they are stated on internal state and end longer traces.
 
 ================ =============================================================== ==============================================================
 Unit             Assumption                                                      Reason
@@ -208,9 +211,11 @@ Coverage of the invariants
   overflow flag and the table version of its release cycle, and no other lane
   is valid. This holds for any table contents, gains, swaps and rebases.
 * Stream order. The sort orders each group and keeps its lanes, and the FIFO
-  keeps the order of the records written to it. The offset subtraction, the
-  merge and the choice of gap and rebase markers are left to simulation,
-  where ``StreamOrdered_A`` checks the time order of the stream.
+  keeps the order of the records written to it. Through the whole merge, the
+  offset subtraction gives every group one base, counted from the last base
+  load, and every dropped event is counted in exactly one gap marker. The
+  time order of the records written between rebase markers is left to
+  simulation, where ``StreamOrdered_A`` checks it on the stream.
 
 Not covered by proofs:
 
