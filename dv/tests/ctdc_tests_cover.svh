@@ -521,6 +521,134 @@ task automatic window_rmw();
   end
 endtask
 
+// WINDOW_LOOKUP
+// Reads of channel 0's active bank are placed so that a lookup starts a few cycles before or
+// after the window request, or in its cycle. Only a lookup on channel 0 in the request cycle
+// may delay the read. The request goes out two cycles after the setup phase.
+localparam longint WindowRequestLag = 2;
+
+// One active-bank read with the lookups of each channel starting at the given offsets from
+// the request cycle. An offset of WindowNoLookup places no trigger on the channel.
+localparam int WindowNoLookup = 1000;
+
+task automatic window_lookup_read(int offsets[NumCh], int index, bit active, string what,
+                                  output int unsigned waits);
+  longint      setup;
+  longint      request;
+  logic [31:0] data;
+  for (int c = 0; c < NumCh; c++) if (offsets[c] != WindowNoLookup) wait_armed(c, 600);
+  u_apb.write(RegLutSel, {23'h0, active, 8'h0});
+  u_apb.write(RegLutIndex, index);
+  setup = cyc + 80;
+  request = setup + WindowRequestLag;
+
+  // The lookup starts 57 cycles after S, and S is two cycles after the edge.
+  for (int c = 0; c < NumCh; c++) begin
+    if (offsets[c] == WindowNoLookup) continue;
+    u_macro.trig(c, request + offsets[c] - longint'(ReleaseAge) - 2,
+                 longint'($urandom % 32'(TRefFs)));
+  end
+  apb_setup_in(setup);
+  u_apb.read(RegLutData, data);
+  waits = u_apb.last_waits;
+  if (u_apb.last_setup_cycle != setup) begin
+    tb_error($sformatf("%s: setup in cycle %0d, wanted %0d", what, u_apb.last_setup_cycle, setup));
+  end
+  if (data != ref_nominal_word(index)) begin
+    tb_error($sformatf(
+             "%s: word %0d reads 0x%08h, expected 0x%08h",
+             what,
+             index,
+             data,
+             ref_nominal_word(index)
+             ));
+  end
+  u_apb.read(RegLutIndex, data);
+  if (data[10:0] != 11'(index + 1)) begin
+    tb_error($sformatf("%s: LUT_INDEX %0d after reading word %0d", what, data[10:0], index));
+  end
+  wait_presented(400, what);
+endtask
+
+task automatic window_lookup();
+  int              offsets       [NumCh];
+  int unsigned     base;
+  int unsigned     waits;
+  int              index;
+  int              met;
+  longint unsigned events_before;
+  longint unsigned events_want;
+  logic     [31:0] status;
+  string           what;
+  tb_start('1);
+  u_apb.write(RegCalEn, 0);
+  ch_status(0, status);
+  events_before = u_sb.events;
+  events_want = 0;
+
+  // Reads with no lookup
+  foreach (offsets[c]) offsets[c] = WindowNoLookup;
+  base = 0;
+  for (int round = 0; round < 3; round++) begin
+    index = 556 + int'($urandom % 555);
+    window_lookup_read(offsets, index, status[StActiveBank], "window_lookup alone", waits);
+    if (round > 0 && waits != base) begin
+      tb_error($sformatf("window_lookup: quiet reads took %0d and %0d wait states", base, waits));
+    end
+    base = waits;
+  end
+
+  // Channel 0 lookup swept around the request cycle
+  met = 0;
+  for (int offset = -3; offset <= 3; offset++) begin
+    foreach (offsets[c]) offsets[c] = WindowNoLookup;
+    offsets[0] = offset;
+    index = int'($urandom % NumBins);
+    what = $sformatf("window_lookup offset %0d", offset);
+    window_lookup_read(offsets, index, status[StActiveBank], what, waits);
+    events_want++;
+    if (offset == 0 && waits < base + 1) begin
+      tb_error($sformatf("%s: %0d wait states, a quiet read takes %0d", what, waits, base));
+    end
+    if (offset != 0 && waits != base) begin
+      tb_error($sformatf("%s: %0d wait states, a quiet read takes %0d", what, waits, base));
+    end
+    if (waits > base) met++;
+  end
+  if (met == 0) tb_error("window_lookup: no read met a lookup");
+
+  // Other channels in consecutive cycles around the request, with and without channel 0
+  for (int round = 0; round < 6; round++) begin
+    foreach (offsets[c]) offsets[c] = (c + round) % 3 - 1;
+    if (round % 2 == 0) offsets[0] = WindowNoLookup;
+    else offsets[0] = 0;
+    index = int'($urandom % NumBins);
+    what = $sformatf("window_lookup others round %0d", round);
+    window_lookup_read(offsets, index, status[StActiveBank], what, waits);
+    foreach (offsets[c]) if (offsets[c] != WindowNoLookup) events_want++;
+    if (round % 2 == 0 && waits != base) begin
+      tb_error($sformatf(
+               "%s: %0d wait states without a channel 0 lookup, a quiet read takes %0d",
+               what,
+               waits,
+               base
+               ));
+    end
+    if (round % 2 == 1 && waits < base + 1) begin
+      tb_error($sformatf("%s: %0d wait states, a quiet read takes %0d", what, waits, base));
+    end
+  end
+
+  drain();
+  if (u_sb.events - events_before != events_want) begin
+    tb_error($sformatf(
+             "window_lookup: %0d events checked, expected %0d",
+             u_sb.events - events_before,
+             events_want
+             ));
+  end
+endtask
+
 // DISPATCH
 task automatic run_cover_test(input string name, inout bit found);
   case (name)
@@ -530,6 +658,7 @@ task automatic run_cover_test(input string name, inout bit found);
     "rebase_defer": rebase_defer();
     "rebase_full": rebase_full();
     "window_rmw": window_rmw();
+    "window_lookup": window_lookup();
     default: return;
   endcase
   found = 1'b1;
