@@ -47,8 +47,11 @@ APB4 registers.
 - Drift tracking from ring-period monitor counts with one shared radix-2
   divider, a hit-weighted reference per table and a pending gain for tables
   that wait for a swap.
-- AXI4-Stream log with drop counting, one gap marker per run of drops and
-  rebase markers for counter loads and offset changes.
+- Check of tables loaded through the register window: order inside the span
+  and the joins of the extensions are scanned before the table can be swapped.
+- AXI4-Stream log through a FIFO of register-file banks (576 records in the
+  large build, 192 in the small one) with drop counting, one gap marker per
+  run of drops and rebase markers for counter loads and offset changes.
 
 The ports, registers and timing are specified in `doc/interface.rst`, the
 units and their contracts in `doc/microarchitecture.rst`, and the software
@@ -62,49 +65,95 @@ register header is `sw/ctdc_regs.h`.
 | `dv/tb/` | top-level testbench: macro, APB and stream BFMs, reference model, scoreboard |
 | `dv/tests/` | test tasks and run lists, known issues in `known_issues.list` |
 | `dv/unit/` | own testbenches of the histogram engine and the sort network |
+| `dv/gate/` | gate-level testbench for Icarus and the behavioural models of the ASAP7 macros |
 | `dv/scripts/` | NumPy recomputation of histograms and error statistics |
 | `dv/mutants/` | the mutant table |
-| `doc/` | interface, microarchitecture, design review |
-| `syn/` | OpenROAD flow configuration, constraints and timing script |
+| `doc/` | interface, microarchitecture, design review, verification, formal proofs |
+| `formal/` | SymbiYosys harnesses, bound simulation checkers, eqy equivalence checks |
+| `syn/` | OpenROAD flow configuration, constraints, timing script and layout report check |
 | `sw/` | C register header |
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `elab`, `test` and
-`mutants`. `.ci/run` installs what is missing and calls it.
+The test command is `make ci`, which runs `lint`, `elab`, `test` with
+coverage, `formal` and `mutants`. `.ci/run` installs what is missing and calls
+it. Synthesis, layout, the gate-level check and the long tier run outside CI
+and need `FLOW_HOME` (the OpenROAD flow scripts) where they use the flow.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds with no latch, loop, undriven or multiply driven net |
-| `make test` | every run in `dv/tests/regress.list` and `regress_b.list`, both builds, with assertions on and random initial state |
-| `make test-long` | the long tier in `dv/tests/regress_long.list` |
+| `make test` | every run in `dv/tests/regress.list` and `regress_b.list`, both builds, with assertions on and random initial state (`COVERAGE=1` adds coverage) |
+| `make coverage` | the same runs with line, branch and cover-point coverage, checked against the targets |
+| `make formal` | every SymbiYosys proof in `formal/` and the eqy equivalence checks of the waived mutants |
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test |
-| `make synth` | synthesis of the large build for ASAP7 and timing at 450 MHz (needs `FLOW_HOME`) |
-| `make pnr` | the full OpenROAD flow of the large build (outside CI) |
+| `make test-long` | the long tier in `dv/tests/regress_long.list` |
+| `make synth BUILD_SIZE=large` | synthesis for ASAP7 and timing at 450 MHz at the slow corner, before placement (`small` for the small build) |
+| `make pnr UNIT=ctdc_drift` | layout of one unit at the small-build parameters, ended by the report check `syn/check.py` |
+| `make gate` | the small build's synthesized netlist in Icarus from an unknown state |
 
 ## Measured results
 
-Each figure names the target that measured it. The simulation figures come from
-the fixed seeds of the run lists.
+Each figure names the target that measured it and the build it came from.
+The simulation figures come from the fixed seeds of the run lists.
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Accuracy after M = 22 calibration, 20,000 triggers | rms <= 1.6 ps, peak <= 5 ps | rms 1.30 ps, peak 3.65 ps over 20,002 events (channels 0 and 1), NumPy check agrees | `make test` (`cal_accuracy`) |
-| Accuracy after +2% / -2% ring drift, no recalibration | rms <= 2.0 ps | rms 1.37 ps / 1.46 ps | `make test` (`drift`) |
-| Latency | exactly 72 cycles on every event | 72 on every checked event of every run | `make test` |
-| Swaps under traffic | 1,000, nothing lost, duplicated or half-written | 1,000 calibrated swaps, 155,039 events checked against the table of their version, small build, 78 M cycles | the `cal_swaps small 40` line of `make test-long` |
+| Accuracy after M = 22 calibration, 20,000 triggers | rms <= 1.6 ps, peak <= 5 ps | all eight channels: rms 1.35 ps, peak 3.99 ps over 20,008 events, NumPy check agrees (per channel below) | `make test-long` (`cal_accuracy large 31`), large build |
+| Accuracy after +2% / -2% ring drift, no recalibration | rms <= 2.0 ps | all eight channels: rms 1.40 ps / 1.47 ps over 20,008 events each, worst channel 1.53 ps / 1.88 ps | `make test-long` (`drift large 32`), large build |
+| Latency | exactly 72 cycles on every event | 72 on every checked event of every run | `make test`, both builds |
+| Swaps under traffic | 1,000, nothing lost, duplicated or half-written | 1,000 calibrated swaps, 155,039 events checked against the table of their version, 78 M cycles, run before the FIFO and register-block changes | `make test-long` (`cal_swaps small 40`), small build |
 | Histogram rate | one hit per cycle | 2^22 hits collected in 4,200,826 cycles including the drain and scan | `make test` (`cal_accuracy`, `unit_hist`) |
-| Clock | 450 MHz at the slow ASAP7 corner | worst setup slack +8.8 ps after synthesis (register to register +477 ps), before placement, measured before the last stream FIFO change | `make synth` |
-| Size, large build | | 187,886 cells, 91,844 um2, 20 RAM macros | `make synth` |
-| Formal proofs | | 7 of 7 proved by k-induction | `make formal` |
-| Line and branch coverage | 90% | 99.9% of lines, 99.2% of branches, 38 of 45 cover points, measured before the last register-block timing change | `make coverage` |
-| Mutants | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
+| Clock, before placement | 450 MHz at the slow ASAP7 corner | worst setup slack +288 ps (register to register +420 ps), large build; +331 ps (+528 ps), small build | `make synth` |
+| Clock, after layout | 450 MHz, WC and BC | see the layout table below | `make pnr` |
+| Size | | large build 151,187 cells, 90,724 um2, 20 SRAM and 18 register-file macros; small build 48,972 cells, 28,038 um2, 12 macros | `make synth` |
+| Gate level | known control outputs from X, one top-level test | every control output known for 5,376 cycles after reset; 76 events exactly 72 cycles after capture with the specified timestamps and stream records | `make gate`, small build |
+| Formal proofs | | 14 SymbiYosys proofs by k-induction and 2 eqy equivalence checks pass in 96 s; the time order of the stream through the whole merge is not proved (see the known issues) | `make formal` |
+| Coverage | 90% of lines and branches, every cover point | 95.3% of lines, 98.6% of branches, 55 of 55 cover points, over 63 passing runs, every exclusion with its reason in `dv/coverage_waivers.txt` | `make ci` (`make coverage`) |
+| Mutants | 30, at most two waived | 28 killed, 2 waived (M07 and M25, each proved equivalent by eqy in `make formal`) | `make mutants` |
+| CI time | about 30 minutes | 38.6 minutes on eight cores with a layout running beside it, past the aim | `bash .ci/run` |
 
-The full eight-channel accuracy and drift runs of `make test-long` have been
-run for two channels per run only (`+CH_MASK`), with the same figures as
-above. Simulation runs at about 20,000 to 40,000 cycles a second for the
-large build and 70,000 to 150,000 for the small one.
+Per-channel errors of the eight-channel runs, in ps:
+
+| Channel | 0 | 1 | 2 | 3 | 4 | 5 | 6 | 7 |
+|---|---|---|---|---|---|---|---|---|
+| M = 22, rms | 1.29 | 1.32 | 1.32 | 1.41 | 1.31 | 1.34 | 1.48 | 1.32 |
+| M = 22, peak | 3.28 | 3.43 | 3.40 | 3.99 | 3.23 | 3.44 | 3.83 | 3.40 |
+| +2% drift, rms | 1.37 | 1.32 | 1.39 | 1.36 | 1.48 | 1.31 | 1.53 | 1.44 |
+| -2% drift, rms | 1.88 | 1.54 | 1.41 | 1.30 | 1.30 | 1.31 | 1.43 | 1.52 |
+
+The drift target has no peak figure. The largest single error under drift is
+8.3 ps at +2% and 11.4 ps at -2%, on codes outside the calibrated span.
+
+### Layout
+
+The large build (151,187 cells) and the small build (48,972 cells) are both
+past the size the flow lays out whole on this machine, so the units are laid
+out one by one at the small-build parameters from the one `syn/config.mk` and
+`syn/constraint.sdc`. A unit's ports get 20% of the cycle outside, because
+the far side of each port is a register of a neighbouring unit. Each passing
+unit has every net routed, no detailed-router DRC violation and no negative
+setup or hold slack at the WC and BC corners at 450 MHz.
+
+| Unit | Cells | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Result |
+|---|---|---|---|---|
+| ctdc_ingress | 1,569 | +988 / +1,172 | +24.7 / +5.8 | pass |
+| ctdc_hist (2 SRAM) | 6,823 | +1,077 / +1,456 | +42.6 / +4.4 | pass |
+| ctdc_cdf | 3,836 | +1,001 / +1,398 | +15.4 / +6.7 | pass |
+| ctdc_drift | 18,062 | +306 / +1,082 | +47.9 / +7.0 | pass |
+| ctdc_seq | 7,946 | +567 / +1,326 | +18.7 / +4.5 | pass |
+| ctdc_merge (6 register files) | 15,952 | +670 / +1,221 | +41.7 / -10.9 | fails hold at BC, second attempt |
+| ctdc_lut (4 SRAM) | | | -334 at clock-tree synthesis | stopped in hold repair, one attempt |
+
+ctdc_ingress passed on its third run, resumed from clock-tree synthesis with
+the final repair margins. ctdc_merge routed with no DRC violation on its second
+run (hold margin 0 ps after the first run ran out of repair buffers) but misses
+hold at the BC corner by 10.9 ps. ctdc_lut stopped in clock-tree hold repair,
+because its unit input budget of 150 ps is shorter than its own clock tree.
+
+Simulation runs at about 20,000 to 40,000 cycles a second for the large build
+and 70,000 to 150,000 for the small one.
 
 ## Known issues
 
