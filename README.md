@@ -100,8 +100,8 @@ The simulation figures come from the fixed seeds of the run lists.
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Accuracy after M = 22 calibration, 20,000 triggers | rms <= 1.6 ps, peak <= 5 ps | all eight channels: rms 1.35 ps, peak 3.99 ps over 20,008 events, NumPy check agrees (per channel below) | `make test-long` (`cal_accuracy large 31`), large build |
-| Accuracy after +2% / -2% ring drift, no recalibration | rms <= 2.0 ps | all eight channels: rms 1.40 ps / 1.47 ps over 20,008 events each, worst channel 1.53 ps / 1.88 ps | `make test-long` (`drift large 32`), large build |
+| Accuracy after M = 22 calibration, 20,000 triggers | rms <= 1.6 ps, peak <= 5 ps | all eight channels: rms 1.35 ps, peak 3.99 ps over 20,008 events, NumPy check agrees (per channel below), on a tree from before the register-block and ingress changes | `make test-long` (`cal_accuracy large 31`), large build |
+| Accuracy after +2% / -2% ring drift, no recalibration | rms <= 2.0 ps | all eight channels: rms 1.40 ps / 1.47 ps over 20,008 events each, worst channel 1.53 ps / 1.88 ps, on the same earlier tree | `make test-long` (`drift large 32`), large build |
 | Latency | exactly 72 cycles on every event | 72 on every checked event of every run | `make test`, both builds |
 | Swaps under traffic | 1,000, nothing lost, duplicated or half-written | 1,000 calibrated swaps, 155,039 events checked against the table of their version, 78 M cycles, run before the FIFO and register-block changes | `make test-long` (`cal_swaps small 40`), small build |
 | Histogram rate | one hit per cycle | 2^22 hits collected in 4,200,826 cycles including the drain and scan | `make test` (`cal_accuracy`, `unit_hist`) |
