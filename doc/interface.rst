@@ -591,8 +591,8 @@ Widths of per-channel fields are NumCh bits, bit c for channel c.
    * - 0x000
      - ID
      - RO
-     - 0x43544443
-     - block identifier
+     - 0x43540100
+     - [31:16] block code 0x4354 ("CT"), [15:8] major version 1, [7:0] minor version 0
    * - 0x004
      - CONFIG
      - RO

@@ -102,7 +102,11 @@ package ctdc_pkg;
   // REGISTER FILE
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
-  localparam logic [31:0] BlockId = 32'h4354_4443;
+  // ID: [31:16] block code "CT", [15:8] major and [7:0] minor version of the release.
+  localparam logic [15:0] BlockCode = 16'h4354;
+  localparam logic [7:0] VersionMajor = 8'd1;
+  localparam logic [7:0] VersionMinor = 8'd0;
+  localparam logic [31:0] BlockId = {BlockCode, VersionMajor, VersionMinor};
 
   // TYPES
   typedef logic [ChW-1:0] ch_t;

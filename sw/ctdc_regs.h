@@ -56,7 +56,7 @@
 #define CTDC_CH_BIT(ch)             (1u << (ch))
 
 /* RESET AND BUILD VALUES */
-#define CTDC_ID_VALUE               0x43544443u
+#define CTDC_ID_VALUE               0x43540100u
 #define CTDC_CTRL_RESET             0x3u
 #define CTDC_HOLDOFF_RESET          64u
 #define CTDC_CAL_M_RESET            22u
@@ -71,6 +71,15 @@
 #define CTDC_CAL_M_MIN              16u
 #define CTDC_CAL_M_MAX              22u
 #define CTDC_LUT_WORDS              2048u
+
+/* ID */
+#define CTDC_ID_CODE_SHIFT          16u
+#define CTDC_ID_CODE_MASK           0xFFFF0000u
+#define CTDC_ID_CODE                0x4354u
+#define CTDC_ID_MAJOR_SHIFT         8u
+#define CTDC_ID_MAJOR_MASK          0x0000FF00u
+#define CTDC_ID_MINOR_SHIFT         0u
+#define CTDC_ID_MINOR_MASK          0x000000FFu
 
 /* CONFIG */
 #define CTDC_CONFIG_NUM_CH_SHIFT    0u

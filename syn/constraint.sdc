@@ -13,24 +13,34 @@ if {$design eq "ctdc_top"} {
   set input_min 0
   set output_max [expr {$clock_period * 0.6}]
   set output_min 0
+  set input_ref {}
 } else {
   # A unit port is driven by a register of a neighbouring unit or drives one, so the far side
   # of the port needs only clock-to-Q or setup and the wire between units, for which we set
   # aside 20% of the cycle. Paths through two units are timed end to end in the whole design.
-  # The earliest a neighbour's register changes an input is its clock insertion delay plus
-  # clock-to-Q, taken as 150 ps because CTS builds a unit's tree with about that delay.
+  # In the whole design one clock tree is balanced over every unit, so a neighbour's register
+  # is clocked when this unit's registers are: input delays are taken from the propagated clock
+  # at one of the unit's own flops. The earliest input change after that clock is the
+  # neighbour's clock-to-Q at the fast corner, about 35 ps; the wire is not counted.
   # The unit's rst_ni comes from the top's reset synchronizer and is released synchronously,
   # so its recovery and removal are timed like any other input.
+  # Outputs keep delays from the ideal clock: their setup budget loses the unit's insertion
+  # delay, and the neighbour's hold is the input minimum of that neighbour.
   set data_inputs [all_inputs -no_clocks]
   set input_max [expr {$clock_period * 0.2}]
-  set input_min 150
+  set input_min 35
   set output_max [expr {$clock_period * 0.2}]
   set output_min 0
+  set flops [get_cells -hierarchical -filter "ref_name =~ DFF*"]
+  if {[llength $flops] == 0} {
+    error "no flop in $design to take the input delays from"
+  }
+  set input_ref [list -reference_pin [get_pins [get_full_name [lindex $flops 0]]/CLK]]
 }
 
 # PORT DELAYS
-set_input_delay -max $input_max -clock core_clock $data_inputs
-set_input_delay -min $input_min -clock core_clock $data_inputs
+set_input_delay -max $input_max -clock core_clock {*}$input_ref $data_inputs
+set_input_delay -min $input_min -clock core_clock {*}$input_ref $data_inputs
 set_output_delay -max $output_max -clock core_clock [all_outputs]
 set_output_delay -min $output_min -clock core_clock [all_outputs]
 

@@ -12,6 +12,7 @@ module tb_ctdc
   localparam int unsigned FifoRecords = ref_fifo_depth(NumCh);
   localparam int unsigned FifoDepth = FifoRecords / FifoConfigUnit;  // as CONFIG reports it
   localparam longint DefaultMaxCycles = 2_000_000;
+  localparam logic [31:0] SpecId = 32'h4354_0100;  // ID: block code "CT", version 1.0
 
   // CLOCK, RESET AND CYCLE NUMBER
   logic   clk = 1'b0;

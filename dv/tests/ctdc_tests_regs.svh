@@ -42,7 +42,7 @@ endfunction
 // and the enables that start activity are tested on their own.
 function automatic void reg_table(ref reg_spec_t regs[$]);
   regs.delete();
-  reg_add(regs, RegId, AccRo, 32'h4354_4443, 0);
+  reg_add(regs, RegId, AccRo, SpecId, 0);
   reg_add(regs, RegConfig, AccRo, {8'(SpecFifoRecords / 8), 8'(Latency), 8'(NumEng), 8'(NumCh)},
           0);
   reg_add(regs, RegCtrl, AccRw, 32'h3, 32'h3);
@@ -443,7 +443,7 @@ task automatic regs_first_cycles();
   tb_reset();
   u_apb.read(RegId, data);
   expect_timing(0, "ID read in cycle 0");
-  if (data !== BlockId) tb_error($sformatf("ID 0x%08h in cycle 0", data));
+  if (data !== SpecId) tb_error($sformatf("ID 0x%08h in cycle 0", data));
   u_apb.write(RegOffsetLo, 32'h1234_5678);
   expect_timing(3, "write after the first read");
   u_apb.read_check(RegOffsetLo, 32'h1234_5678);
@@ -579,7 +579,7 @@ task automatic reset_ports();
     sink_ready(100);
     tb_reset(1 + int'($urandom % 6));
     u_apb.read(RegId, data);
-    if (data !== BlockId || u_apb.last_setup_cycle != 0 || u_apb.last_ready_cycle != 2) begin
+    if (data !== SpecId || u_apb.last_setup_cycle != 0 || u_apb.last_ready_cycle != 2) begin
       tb_error($sformatf(
                "first access after reset: ID 0x%08h, setup in cycle %0d, PREADY in %0d",
                data,

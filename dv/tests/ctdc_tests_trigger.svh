@@ -415,7 +415,7 @@ task automatic test_reset();
 
     // setup phase in cycle 0, answered after the one wait state of every transfer
     u_apb.read(RegId, value);
-    if (value != BlockId || u_apb.last_setup_cycle != 0 || u_apb.last_waits != 1) begin
+    if (value != SpecId || u_apb.last_setup_cycle != 0 || u_apb.last_waits != 1) begin
       tb_error($sformatf(
                "ID 0x%08h in setup cycle %0d with %0d waits",
                value,
