@@ -2,102 +2,283 @@ Crescent-TDC verification
 =========================
 
 The block is verified at the top level by a module-based SystemVerilog
-testbench that was written from the interface specification alone. The macro
-BFM models the rings in integer femtoseconds (T_ref = 2,222,222 fs, start ring
-near 50 ps, stop ring near 46 ps) with seeded per-bin widths of 4 ps +/-40%, a
-consumed trigger arm, random conversion delays, an asynchronous calibration
-source of up to one hit per cycle, ring-period monitor counts with drift and
-fault injection. APB and AXI4-Stream BFMs drive the registers and take the log
-under random backpressure. A transaction-level reference model in SystemVerilog
-functions gives the true trigger times, histograms, tables, gains and ordered
-timestamps, and the scoreboard checks every event for its value and for its
-exact cycle, S + 72. A NumPy script recomputes the cumulative histograms and
-the error statistics from the dumped data.
+testbench that was written from the interface specification alone. It drives
+``ctdc_top`` through three bus-functional models and checks every output
+against a transaction-level reference model. The histogram engine and the sort
+network also have testbenches of their own. Every run is self-checking, uses a
+fixed seed, starts from random initial state and runs with the RTL assertions
+and the bound checkers of the formal proofs on.
 
-The histogram engine and the sort network also have their own testbenches.
-Every run is self-checking, uses a fixed seed, starts from random initial
-state and runs with the RTL assertions on.
+Testbench
+---------
+
+The top level is ``dv/tb/tb_ctdc.sv``. It selects a test with ``+TEST=`` and a
+seed with ``+SEED=``, and the build comes from its ``NumCh`` and ``NumEng``
+parameters. The tests are tasks in ``dv/tests/*.svh`` that the testbench
+includes and dispatches by name.
+
+============================ ==============================================================
+Part                         What it does
+============================ ==============================================================
+``ctdc_macro_bfm``           Models the rings in integer femtoseconds (T_ref = 2,222,222 fs,
+                             start ring 50 ps, stop ring 46 ps) with seeded per-bin widths
+                             of 4 ps +/-40%. It consumes the trigger arm, presents results
+                             at random ages, runs a calibration source of up to one hit per
+                             cycle at random phase while ``cal_arm_o`` is high, and returns
+                             ring-period monitor counts after a random delay, with drift and
+                             fault injection.
+``ctdc_apb_bfm``             APB4 master. It records the setup and ready cycles of every
+                             transfer and checks ``PSLVERR`` against the call, one wait state
+                             on every transfer but a window access, which takes two or more,
+                             and known read data.
+``ctdc_axis_sink``           AXI4-Stream sink with held or random ``TREADY`` and a record
+                             log.
+``ctdc_scoreboard``          Checks every event on ``tp_o`` for its value, version, lane
+                             order and its exact cycle, S + 72, tracks the time base and the
+                             arming rules from the pins, and checks the stream log record by
+                             record against the groups it has seen.
+``ctdc_ref_pkg``             Reference model in SystemVerilog functions and classes. It gives
+                             the true trigger times, histograms, tables and edges of every
+                             collection, the check of a loaded table, drift gains and the
+                             expected stream records.
+``dv/scripts/ctdc_stats.py`` NumPy recomputation of the cumulative histograms, tables and
+                             error statistics from the data the accuracy tests dump. The
+                             test fails when the script disagrees or a target is missed.
+============================ ==============================================================
+
+A test run ends with ``TEST PASSED`` only when the testbench, the scoreboard,
+the APB model and the stream sink report no error. A cycle watchdog
+(``+MAXCYC=``, 2,000,000 cycles by default) and a wall-clock limit in the
+runner end a run that hangs, and such a run fails.
 
 Tests
 -----
 
-========================= ==========================================================================
-Test                      Checks
-========================= ==========================================================================
-``latency``               exactly 72 cycles on every event over random codes, channels and delays
-``all_channels``          every channel in one cycle with inverted code order, ties on channel
-``edge_interval``         interval exactly on a reference edge, overflow codes, 48-bit counter wrap
-``extrapolate``           codes below and above the table, nominal table accuracy
-``arming``                arming rules, TRIG_EN toggled during a conversion, late results
-``rebase``                offset change and counter load under traffic
-``reset``                 reset under traffic, APB access in the first cycle after reset
-``cal_accuracy``          M = 22 calibration, 20,000 triggers, rms and peak error, NumPy agreement
-``cal_model``             histograms, tables and edges of every calibration against the model
-``cal_swaps``             swaps under traffic, versions, manual swap, restore through the window
-``cal_starve``            quiet channel and minimum holdoff, watchdog and starved status
-``cal_stuck``             stuck code and a source locked to the clock fail the table
-``cal_holdoff``           calibration between triggers at HOLDOFF = age + 80, none at age + 60
-``drift``                 +2% and -2% ring drift without recalibration, rms error
-``drift_ramp``            hit-weighted reference of a collection during a ring ramp
-``drift_manual``          manual swap long after its collection while the rings drift
-``drift_noref``           no fault without a reference
-``drift_fault``           zero, swapped and equal counts, gain of 4, V past 2^24
-``restore_ref``           stored table and reference restored on drifted rings
-``swap_guard``            refused swaps of failed, scanning and unwritten tables
-``stream``                drops, gap markers and records under random and sustained backpressure
-``stream_rebase``         rebase markers with traffic and with a full FIFO
-``load_good``             loaded tables the check passes, end cycle of the check, swap and use
-``load_bad``              loaded tables the check refuses, LOAD_FAIL, interrupt, refused SWAP
-``load_meet``             window accesses, SHADOW_LOADED, SWAP, scheduler and reset during a check
-``regs``                  reset values, access types, PSTRB, PSLVERR, W1C precedence, counters
-``reset_ports``           reset during calibration and streaming, first-cycle access on each port
-``unit_hist``             histogram engine: back-to-back hits in every parity pattern, 2^M stop,
-                          saturation, watchdog, scan and CDF words
-``unit_sort``             sort network on 2 and 8 lanes
-``release_load``          second trigger result in the release cycle S + 57 taken, for every age
-``release_early``         second trigger result at S + 56 dropped as pending, for every age
-``lut_clamp``             codes on both sides of the X = 0 and X = 2^26 - 1 clamps, gains 0.46 and 1
-``rebase_defer``          rebase held past one to eight cycles of events, each rebase kind
-``rebase_full``           FIFO and output register filled to the specified depth, rebase with no
-                          free entry, one drop behind its marker
-``window_rmw``            partly strobed LUT_DATA and EDGE writes, read back, swapped in, looked up
-========================= ==========================================================================
+The builds column gives the builds each test runs on in ``make test``. Both
+means the large and the small build.
 
-The run lists are ``dv/tests/regress.list`` and ``regress_b.list`` (``make
-test``) and ``regress_long.list`` (``make test-long``), which calibrates all
-eight channels at M = 22 and runs 1,000 swaps. Failing tests that are known
-stay in the lists and are named in ``dv/tests/known_issues.list``.
+================== ========== ================================================================
+Test               Builds     Checks
+================== ========== ================================================================
+``latency``        both       72 cycles on every event under random traffic on every channel,
+                              3% overflow codes and random stream backpressure
+``all_channels``   both       every channel in one cycle with codes in inverted, rising, equal
+                              and shuffled order, lanes sorted by fraction and then channel
+``edge_interval``  both       intervals of exactly 2 T_ref and just above T_ref, on and 1 fs
+                              below a bin edge, overflow traffic, traffic across the 48-bit
+                              counter wrap
+``extrapolate``    both       nominal-table error within each code's bin and the bin-spread
+                              bound, codes past both table edges and codes 0, 1 and 2,047
+``arming``         both       TRIG_EN cleared during a conversion and around its result,
+                              results of age 0, 57, 100 and 130, a second result while one
+                              waits, a long HOLDOFF under traffic, ERR_AGE and ERR_PEND
+``rebase``         both       15 offset, counter and combined rebases under traffic, a second
+                              REBASE refused while one is pending, active offset registers
+``reset``          both       four resets at random points under traffic and backpressure, ID
+                              read in cycle 0 with one wait state, CONFIG, traffic after reset
+``cal_accuracy``   large      M = 22 calibration of one channel per engine, 20,000 triggers,
+                              rms and peak error, NumPy recomputation of tables and errors
+``cal_model``      both       every channel at M = 16 with manual swap, each table and its
+                              edges read from the shadow bank and again after the swap
+``cal_swaps``      both       16 (small) or 24 (large) calibrated swaps under traffic on every
+                              channel, a SWAP swept from six cycles before to six after a
+                              lookup, a refused SWAP naming an unready channel, manual swap,
+                              restore of a stored table with its reference
+``cal_starve``     both       quiet channel aborted by the watchdog, STARVED and its
+                              interrupt, W1C, starved again at minimum holdoff under
+                              continuous triggers with no hit counted
+``cal_stuck``      small      one stuck code fails on saturation, a source locked to the clock
+                              fails the span, the failed table is written but never swapped
+``cal_holdoff``    both       trigger age 12, a collection completes at HOLDOFF = age + 80,
+                              and at age + 60 ``cal_arm_o`` never rises and the watchdog aborts
+``drift``          large      +2% and -2% ring drift after calibration without
+                              recalibration, gains against the model, rms error, codes outside
+                              the span, NumPy check of the errors
+``drift_ramp``     both       rings ramp by 0.2% during an M = 17 collection (M = 16 on the
+                              small build), V_ref within the range given by the delivered hits,
+                              accuracy after the swap
+``drift_manual``   large      table waits for a manual swap while the rings drift by 1%, the
+                              swap loads the gain against its own reference
+``drift_noref``    large      drifting rings without calibration give NO_REF, gain 1.0 and no
+                              drift fault or interrupt
+``drift_fault``    small      zero, swapped, both-zero and equal monitor counts, gain near 3
+                              without a fault, gain of 4 and V past 2^24 as faults, W1C
+``drift_swap_div`` small      SWAP placed at 16 delays after the monitor counts, some during
+                              the division, CH_GAIN equal to the gain of the previous or the
+                              current window against the new reference
+``restore_ref``    small      M = 22 table saved through the window, reset, restored with its
+                              reference on rings 2% slower, gain near 1.02, rms error
+``swap_guard``     both       SWAP refused for an unwritten bank after reset, during a scan,
+                              after a window write to a Ready shadow and for a failed table,
+                              then a passing table swaps
+``stream``         both       no drop with ready high, random backpressure from 60% down to
+                              2%, a sustained stall with ``tp_o`` running, DROP_EVENTS against
+                              the gap markers, drop interrupt, counter clear
+``stream_rebase``  large      offset, counter and combined rebase under traffic, rebase with
+                              the FIFO full and gap markers on both sides of its marker
+``regs``           both       reset values, access types, clamped fields, unmapped addresses,
+                              PSTRB, counter snapshot, accesses in the first cycles after reset
+                              and around INIT_DONE, HOLDOFF write timing, W1C against a set in
+                              the same cycle, counter saturation, CAL_STRAY and CAL_EXCESS,
+                              LUT window rules
+``reset_ports``    large      three resets in mid-collection with the stream full, ID read in
+                              the first cycle, stream port idle, register reset values, then
+                              calibration and stream again
+``load_good``      both       loaded tables the check passes (calibrated, shifted, flat and
+                              stepped outside the span, joins at their limits, sums past 2^24,
+                              one-word span, whole code range), end cycle of the check, swap
+                              and lookups under traffic
+``load_bad``       both       loaded tables the check refuses (inverted pair inside the span
+                              and at each end, each join off by one, k_lo above k_hi),
+                              LOAD_FAIL and its interrupt, refused SWAP, one command for two
+                              channels
+``load_meet``      both       window accesses and commands during a check of 2,048 words,
+                              scheduler held off a checking channel, reset during a check,
+                              SHADOW_LOADED before INIT_DONE
+``release_load``   both       second result in S + 57 of the first is taken, first and second
+                              ages 1, 17, 40 and 56 on every channel
+``release_early``  both       second result in S + 56 is dropped as pending, first ages 4 to
+                              11 on every channel, ERR_PEND
+``lut_clamp``      both       narrow table with the largest step, codes on both sides of the
+                              X = 0 and X = 2^26 - 1 clamps at a gain below 0.5 and at 1.0
+``rebase_defer``   both       REBASE placed against zero to NumCh cycles of consecutive events
+                              is applied in the first free cycle, for each rebase kind
+``rebase_full``    both       FIFO and output register filled to the specified depth, rebase
+                              with no free entry, one drop behind its marker, record order
+                              after the drain
+``window_rmw``     both       partly strobed LUT_DATA and EDGE writes read back, refused on
+                              the active bank, swapped in and looked up
+``window_lookup``  both       active-bank window reads with lookups from three cycles before
+                              to three after the request, wait states added only by a lookup
+                              of channel 0 in the request cycle, word and index read back
+``unit_hist``      unit       histogram engine with ``ctdc_cdf`` behind it, every 4-cycle
+                              pattern of two bins at both parities, 2^M stop with excess hits,
+                              saturation, watchdog aborts, span and total limits, reset in
+                              mid-collection, every bin and table word against the
+                              testbench's own model
+``unit_sort``      unit       sort network on 8 and 2 lanes against a behavioural sort with
+                              random, sparse, equal, inverted, full and narrow groups, latency
+================== ========== ================================================================
+
+Run lists
+---------
+
+A run-list line is ``<test> <large|small> <seed> [plusargs]``, and
+``scripts/regress.sh OUT LIST...`` builds what the lines need and runs them.
+Tests named ``unit_*`` run their own testbench. ``unit_sort`` takes 8 lanes on
+a large line and 2 on a small one.
+
+=============================== ================== ==========================================
+List                            Target             Runs
+=============================== ================== ==========================================
+``dv/tests/regress.list``       ``make test``      17 runs, the trigger-path tests on both
+                                                   builds and the unit testbenches
+``dv/tests/regress_b.list``     ``make test``      46 runs, calibration, drift, stream,
+                                                   register, table-load and corner tests
+``dv/tests/regress_long.list``  ``make test-long`` ``cal_accuracy`` and ``drift`` on all
+                                                   eight channels, 1,000 calibrated swaps
+                                                   in ``cal_swaps`` on the small build
+=============================== ================== ==========================================
+
+The long tier is not part of CI. It runs with a wall-clock limit of 4,000 s per
+run instead of 1,500 s. A failing test that is listed with its build in
+``dv/tests/known_issues.list`` is reported as KNOWN and does not fail the run.
+It stays in its list.
 
 Coverage
 --------
 
-The CI regression is also the coverage run. ``make ci`` builds the testbenches
-with Verilator line coverage and the RTL cover points (``--coverage-line
---coverage-user``), runs both lists of ``make test`` and merges the data of the
-passing runs. ``make coverage`` does the same in its own folder, and ``make
-test`` runs the lists without coverage. Counts taken before the first reset
-ends come from the random initial state, so a bound checker zeroes them at the
-cycle-0 edge of the testbench (and when ``rst_ni`` rises in the unit
-testbenches).
+The CI regression is also the coverage run. ``make ci`` sets ``COVERAGE=1``,
+so ``make test`` builds the testbenches with Verilator line coverage and the
+RTL cover points (``--coverage-line --coverage-user``) and merges the data of
+the passing runs. ``make coverage`` does the same in its own folder. A failing
+run adds nothing, known or not. Counts taken before the first reset ends come
+from the random initial state, so ``dv/tb/ctdc_cov_clear.sv`` is bound into
+each testbench and zeroes them at the edge that starts cycle 0 (and when
+``rst_ni`` rises in the unit testbenches).
 
-``scripts/coverage_report.py`` prints lines and branches per file, the largest
-uncovered areas and every cover point never hit. The run fails when lines or
-branches are below 90%, when any cover point is missed, or when a report
-section is missing or a line of the data cannot be parsed. Exclusions are
-listed with their reasons in ``dv/coverage_waivers.txt``: logic that feeds
+``scripts/coverage_report.py`` reads the merged data for ``rtl/*.sv`` and
+prints lines and branches per file, the largest uncovered areas, the branch
+arms never taken and every cover point never hit. The run fails when lines or
+branches are below 90%, when any cover point is missed, when a passing run left
+no data, or when the data cannot be merged, parsed or judged (a line that does
+not parse, or no line, branch or cover points at all). Exclusions are listed
+with their reasons in ``dv/coverage_waivers.txt`` and cover logic that feeds
 only assertions, functions evaluated at elaboration, and default arms that no
-state encoding reaches. Cover points take no waiver.
+state encoding reaches. A waiver that matches nothing fails the run. Cover
+points take no waiver.
 
-The last coverage run (``make test COVERAGE=1 JOBS=4``) took 33 minutes on a
-shared, heavily loaded machine, 17 of them for the five builds. It credited 51
-of the 61 runs and reached 95.1% of lines and 98.3% of branches, with 46 of
-the 55 cover points hit. The two sort unit runs did not build in that run,
-because the runner did not yet compile the lane stage they now use; with that
-fixed they pass on their own but have not been rerun with the whole list. The
-other missed points and the runs that were not credited are listed in
-``dv/tests/known_issues.list``.
+Mutants
+-------
 
-Formal proofs and their matching simulation checkers are described in
-``doc/formal.rst``. The mutant table in ``dv/mutants/mutants.tsv`` holds 30
-deliberate one-line faults, each applied to a copy of the RTL by ``make
-mutants`` and run against the test named in its row.
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in
+control logic and 15 in data logic, across the seven units. ``make
+mutants-draw`` drew the lines with ``shuf`` from a fixed random source and
+took each fault from a fixed list of operators. Each row gives the file, line,
+old text, new text, the run-list line of the test that catches it and, for a
+survivor, the reason it is waived. Later draws only add rows.
+
+``make mutants`` copies the tree into ``build/mutants/<id>``, applies the row
+to the copy and runs its test line through ``scripts/regress.sh``. A row is
+killed when that run fails. The run fails when a row survives without a
+waiver, no longer builds, times out or has lost its line, and when more than
+two rows are waived. The two waived rows, M07 and M25, are proved equivalent by
+eqy in ``make formal`` (Crescent-TDC formal proofs, Equivalent mutants).
+``scripts/mutants.py follow --since REV`` moves rows whose lines have moved,
+and ``scripts/mutants.py check`` only lints each mutant on both builds.
+
+Gate-level check
+----------------
+
+``make gate`` runs ``dv/gate/run.sh``, which simulates the small build's
+netlist from ``make synth BUILD_SIZE=small`` in Icarus with the ASAP7 RVT cell
+models from ``FLOW_HOME`` and our own behavioural models of
+``fakeram7_2048x39`` and ``fakeregfile_64x64``. It fails when the netlist is
+missing. The testbench ``dv/gate/ctdc_gate_tb.v`` starts the netlist from X,
+enables both channels and runs 8 directed rounds of triggers (range edges,
+ties, order, overflow, ages 1 and 56) and 40 random rounds on a fixed seed. It
+checks the following:
+
+* Every control output is low in reset and known in every cycle after it.
+* ``cycle_o`` and ``tag_o`` follow the cycle number.
+* Each trigger leaves on ``tp_o`` exactly 72 cycles after capture, with the
+  timestamp given by the testbench's own model of the nominal table at gain
+  1.0 and with version 0, in packed and ordered lanes.
+* ``trig_arm_o`` is low two cycles after each result.
+* The stream records match the events on ``tp_o`` in order.
+
+It passes only with at least 50 events, 500 checked cycles after reset and 3
+in reset.
+
+Formal proofs
+-------------
+
+The proofs, their bound simulation checkers and the eqy checks of the waived
+mutants are described in Crescent-TDC formal proofs.
+
+Make targets
+------------
+
+======================= ======================================================================
+Target                  What it runs
+======================= ======================================================================
+``make lint``           Verilator ``-Wall`` and slang on both builds
+``make elab``           Yosys elaboration of both builds (``scripts/elab.sh``)
+``make test``           ``regress.list`` and ``regress_b.list``, coverage with ``COVERAGE=1``
+``make coverage``       the same runs with coverage, in ``build/coverage``
+``make test-long``      ``regress_long.list``
+``make formal``         every proof in ``formal/`` and the eqy checks (``scripts/formal.sh``)
+``make mutants``        the mutant table
+``make gate``           the gate-level check of the small build
+``make ci``             ``lint``, ``elab``, ``test`` with coverage, ``formal`` and ``mutants``
+======================= ======================================================================
+
+Results
+-------
+
+The measured figures are in the README's results table, each with the target
+that measured it. Coverage is measured by ``make ci`` (or ``make coverage``),
+latency and the rate of the histogram by ``make test``, accuracy, drift and the
+1,000 swaps by ``make test-long``, the mutant outcomes by ``make mutants``, the
+netlist check by ``make gate`` and the proofs by ``make formal``. The long tier
+was last run on an earlier tree, as ``dv/tests/known_issues.list`` records.
