@@ -7,7 +7,8 @@ testbench that was written from the interface specification alone. It drives
 against a transaction-level reference model. The histogram engine and the sort
 network also have testbenches of their own. Every run is self-checking, uses a
 fixed seed, starts from random initial state and runs with the RTL assertions
-and the bound checkers of the formal proofs on.
+on. The top-level testbench also carries the simulation checkers of the formal
+proofs, which ``formal/ctdc_checks.sv`` binds into the units.
 
 Testbench
 ---------
@@ -212,14 +213,15 @@ Mutants
 -------
 
 The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in
-control logic and 15 in data logic, across the seven units. ``make
-mutants-draw`` drew the lines with ``shuf`` from a fixed random source and
-took each fault from a fixed list of operators. Each row gives the file, line,
+control logic and 15 in data logic, four or five in each of the seven units.
+The lines were drawn by ``make mutants-draw`` with ``shuf`` from a fixed random
+source, and each fault was taken from a fixed list of operators. Each row gives the file, line,
 old text, new text, the run-list line of the test that catches it and, for a
 survivor, the reason it is waived. Later draws only add rows.
 
-``make mutants`` copies the tree into ``build/mutants/<id>``, applies the row
-to the copy and runs its test line through ``scripts/regress.sh``. A row is
+``make mutants`` copies ``rtl/``, ``dv/``, ``scripts/`` and ``formal/`` into
+``build/mutants/<id>``, applies the row to the copy and runs its test line
+through ``scripts/regress.sh`` with a limit of 900 s. A row is
 killed when that run fails. The run fails when a row survives without a
 waiver, no longer builds, times out or has lost its line, and when more than
 two rows are waived. The two waived rows, M07 and M25, are proved equivalent by
