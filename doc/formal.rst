@@ -5,138 +5,172 @@ We prove the properties that simulation checks least well (ordering, exclusive
 ownership, nothing lost or duplicated) with SymbiYosys, on six units and on the
 trigger path from the macro pins to ``tp_o``. Each harness in ``formal/``
 instantiates real RTL, drives its inputs freely within the contract of the
-units, keeps a little state of its own and asserts the properties as immediate
-assertions. Yosys reads the RTL with
-``read_slang``, which defines ``SYNTHESIS``, so the units' own concurrent
-assertions are left out of the proofs.
+units, keeps a little state of its own and states the properties as immediate
+assertions. Yosys reads the RTL with ``read_slang``, which defines
+``SYNTHESIS``, so the units' own concurrent assertions are left out of the
+proofs. Each property also has a concurrent assertion that runs in Verilator
+with the regression, either in the unit or in a checker that
+``formal/ctdc_checks.sv`` binds into it.
 
 ``make formal`` runs ``scripts/formal.sh``, which runs every ``.sby`` file in
-``formal/`` and then the mutant equivalence checks in ``formal/eqy/`` into
-``build/formal``. It prints one line per proof and a summary line, and it
-fails on anything but PASS, a timeout included (300 s per proof).
+``formal/`` and then the mutant equivalence checks in ``formal/eqy/``, with
+output in ``build/formal``. It prints one line per proof with its status and
+time and a summary line, and it fails on anything but PASS. A proof that runs
+past 300 s (``FORMAL_TIMEOUT``) is reported as TIMEOUT and fails.
 
 Method
 ------
 
-Every proof is unbounded, by k-induction in the smtbmc engine with yices. The
-depth in the table is the induction length k, which is also the depth of the
-base case from reset. The harnesses state their properties on the unit's
-ports, except that the FIFO harness takes the records written from the unit's
-write list and write count. Each harness adds induction support: assertions that tie its own state to the
-unit's registers (for example the hit count of the probe bin to the two RAM
-words and the three pipeline stages). These are proved like the properties,
-and a unit change that breaks one fails the proof.
+Every proof uses ``mode prove`` with the smtbmc engine and yices, so it is a
+k-induction and unbounded. The depth of a proof is the induction length k,
+which is also the depth of the base case from reset. The two product proofs
+have no state and are combinational checks at depth 1.
+
+Most harnesses state their properties on the unit's ports. Three read internal
+signals as well: the FIFO harness picks records from the unit's write list and
+write count, the fill harness reads the fill address, the fill word and the
+bank 0 edges of ``ctdc_lut``, and the merge stream harness reads the records
+written into the stream FIFO, the pending gap markers and the rebase state of
+``ctdc_merge``. Each harness adds induction support, assertions that tie its
+own state to the unit's registers (for example the hit count of the probe bin
+to the two RAM words and the three pipeline stages). These are proved like the
+properties, and a unit change that breaks one fails the proof.
 
 These techniques keep the state small:
 
-* A probe value held for the whole trace stands for every value at once: one
-  histogram bin, one lane payload of the sort.
+* A probe value held for the whole trace stands for every value at once (one
+  histogram bin, one lane payload of the sort, one code of a checked table).
 * One FIFO record is picked in its write cycle and followed to the output.
-* The table RAMs (``ctdc_ram_sp``, and ``ctdc_ram_2p`` of the stream FIFO) are
-  black boxes in the trigger path and lookup order proofs, so their read data
-  is free in every cycle. Gains and all calibration and window inputs are
-  free as well.
+* ``ctdc_ram_sp`` is a black box in the trigger path, lookup order and fill
+  proofs, and ``ctdc_ram_2p`` in the trigger path and merge stream proofs, so
+  their read data is free in every cycle. The histogram and stream FIFO proofs
+  keep the RAM models and read their contents.
 * The lookup order proof runs two copies of one LUT channel with the same
   inputs, except that one looks up code k and the other k + 1 in the same
   cycle. Order between neighbouring codes gives order over all codes.
-* In the lookup order proof the registered extrapolation product is cut and
-  tied to its operands by two facts of an unsigned product that fits its 27
-  bits: a distance of 0 gives 0, and one more distance adds exactly one step.
-  ``ctdc_lut_product_zero`` and ``ctdc_lut_product_step`` prove these facts on
-  the same expression modulo 2^27. That the 11 x 16 bit product never wraps 27
-  bits is taken from the widths and not proved. Yices proves each fact in a
-  second but does not finish the two in one query, nor the order proof with
-  the multiply left in.
+* In the lookup order proof the registered extrapolation product of both
+  copies is cut and tied to its operands by two facts of an unsigned product
+  that fits its 27 bits. A distance of 0 gives 0, and one more distance adds
+  exactly one step. ``ctdc_lut_product_zero`` and ``ctdc_lut_product_step``
+  prove these facts on the same expression modulo 2^27. That the 11 x 16 bit
+  product never wraps 27 bits follows from the widths and is not proved. Yices
+  does not finish the two facts in one query, nor the order proof with the
+  multiply left in.
 
-The sizes are small. ``ctdc_hist``, ``ctdc_cdf``, ``ctdc_arm`` and the LUT
+``ctdc_hist``, ``ctdc_cdf``, ``ctdc_arm``, ``ctdc_lut_check`` and the LUT
 channel have no size parameter and are proved at full size (2,048 bins, M from
-16 to 22, a 64-cycle arm gap). ``ctdc_ingress`` and the trigger path run the
-small build (NumCh = 2, NumEng = 1), so that two channels are seen to be
-independent, ``ctdc_sort`` runs with 2 and 4 lanes, and ``ctdc_stream_fifo``
-with NumCh = 1. The nominal fill proof runs ``ctdc_lut`` with one channel.
+16 to 22, a 64-cycle arm gap). ``ctdc_ingress``, the trigger path and the
+merge stream proof run the small build (NumCh = 2, NumEng = 1), so that two
+channels are seen to be independent. ``ctdc_sort`` runs with 2 and 4 lanes,
+``ctdc_stream_fifo`` with NumCh = 1 (two banks of 64 records), and the fill
+proof runs ``ctdc_lut`` with one channel.
 
-Results
--------
+Proofs
+------
 
-All fourteen proofs and both equivalence checks pass. One run of
-``scripts/formal.sh`` took 124 s on the shared machine, with eqy on 2 cores.
-The longest proofs were ``ctdc_lut_order`` (21 s), ``ctdc_stream_fifo``
-(21 s), ``ctdc_hist`` (8 s) and ``ctdc_sort_4`` (7 s), every other proof took
-at most 4 s, and the equivalence checks are timed below. Under a heavy load,
-and before the black boxes of the equivalence checks, the set took 424 s. The
-``ctdc_path`` proof also carries every assertion of the ingress harness, which
-it instantiates.
+========================== ================================================== ===== ========================================
+Proof                      Properties                                         Depth Simulation assertions
+========================== ================================================== ===== ========================================
+``ctdc_hist``              hits counted equal 2^M at done without sat         4     ``TotalAtDone``, ``ScanTotalNormal``
+\                          hits counted since start never exceed 2^M          4     ``HitsBounded``
+\                          scan readout of any bin equals its accepted hits   4     ``BinCount_A``
+``ctdc_cdf``               table words nondecreasing along the scan           6     ``TableMonotone``
+\                          table words written in address order               6     ``TableAddrOrder_A``
+``ctdc_lut_fill``          fill addresses in order from 0 to 2,047, words     3     ``FillOrder_A``
+                           nondecreasing
+\                          L_lo = L[k_lo], L_hi = L[k_hi], k_lo <= k_hi       3     ``FillEdges_A`` (edge words only)
+``ctdc_lut_order``         X of code k at most X of code k + 1, both copies   4     ``IntervalOrder_A``
+                           valid together
+``ctdc_lut_check``         a pass only with k_lo <= k_hi and the edge words   3     ``CheckPassMeansValid_A``
+                           and probe word read
+\                          ... and the probe word at least the word before it 3     ``CheckPassMeansValid_A``
+\                          ... and L_lo <= L[k_lo] + w, L[k_hi] <= L_hi + w   3     ``CheckPassMeansValid_A``
+``ctdc_lut_product_zero``  product of distance 0 is 0                         1     none
+``ctdc_lut_product_step``  product of distance d + 1 is one step more         1     none
+``ctdc_ingress``           accepted trigger released once, in S + 57          4     ``ReleaseOnce_A``, ``ReleaseOnTime_A``, ``OneRelease_A``
+\                          released request carries the trigger's code and    4     ``ReleaseData_A``
+                           flag
+\                          no release without an accepted trigger             4     ``ReleaseOnce_A``, ``LookupAtRelease_A``
+\                          age and pending errors exactly when refused        4     ``OneOutcome_A``, ``PendRefused_A``
+\                          ``trig_seen_o`` on every trigger result            4     none
+\                          tag steps by one                                   4     ``TagStep_A``
+``ctdc_path``              accepted trigger on ``tp_o`` once, in S + 72, no   4     ``OutputOnce_A``, ``OutputChannel_A``
+                           other lane valid
+\                          ``tp_o`` lane carries the trigger's flag and the   4     ``OutputPayload_A``
+                           table version of its release
+``ctdc_sort_2``, ``_4``    output lanes packed from lane 0                    3, 5  ``Packed_A``
+\                          output lanes ordered by {frac, ch}                 3, 5  ``Ordered_A``
+\                          valid lane count kept                              3, 5  ``SizeKept_A``
+\                          every lane payload kept                            3, 5  ``LaneKept_A``
+``ctdc_stream_fifo``       records leave in write order, each once            6     ``RecordOrder_A``
+\                          no overflow, room count equals records held        6     ``NoOverflow_A``, ``HeldAgree_A``
+\                          no beat from an empty FIFO                         6     ``NoEmptyBeat_A``
+\                          TVALID and TDATA held until TREADY, TLAST with     6     ``AxisHold_A``
+                           every beat
+\                          no bubble while the banks hold records             6     ``Streaming_A``
+\                          room compare equals free-count compare             6     ``RoomCapIdle_A``
+``ctdc_merge_stream``      events dropped = logged in written gaps + pending  3     ``DropsLogged_A``, ``DropsNotOverLogged_A``
+\                          every gap marker counts at least one event         3     ``GapNotEmpty_A``, ``PendingNotEmpty_A``
+\                          ``tp_o`` group one base step on, in time order     3     ``GroupInBase_A``
+``ctdc_arm``               arms never high together                           6     ``a_arms_exclusive``
+\                          arms low until initialization ends                 6     ``a_low_before_init``
+\                          trigger result lowers the trigger arm for two      6     ``a_result_lowers``
+                           cycles
+\                          trigger arm low until S + HOLDOFF                  6     ``HoldoffFromStop_A``, ``a_holdoff_kept``
+\                          trigger arm rises only after 64 cycles of          6     ``a_trig_after_cal_gap``
+                           ``cal_arm_o`` low
+\                          trigger arm rise after a forced fall waits 64      6     ``a_forced_fall_gap``, ``TrigRiseGap_A``
+\                          cal arm rise after 64 low or a result fall         6     ``CalRiseGap_A``, ``a_forced_fall_cal_gap``
+\                          cal arm only while collecting, with margin         6     ``a_cal_only_collecting``, ``a_cal_margin``
+========================== ================================================== ===== ========================================
 
-============================================================ ================ ===================== ============ ============ ====== ========================================================
-Property                                                     Unit             Harness (proof)       Engine       Depth        Result Simulation assertion
-============================================================ ================ ===================== ============ ============ ====== ========================================================
-Hits counted equal 2^M at done without sat                   ctdc_hist        ctdc_hist             smtbmc yices k = 4        PASS   ``TotalAtDone``, ``ScanTotalNormal``
-Hits counted never exceed 2^M                                ctdc_hist        ctdc_hist             smtbmc yices k = 4        PASS   ``HitsBounded``
-Scan readout of any bin equals its hits                      ctdc_hist        ctdc_hist             smtbmc yices k = 4        PASS   ``BinCount_A``
-Table words nondecreasing along the scan                     ctdc_cdf         ctdc_cdf              smtbmc yices k = 6        PASS   ``TableMonotone``
-Table words written in address order                         ctdc_cdf         ctdc_cdf              smtbmc yices k = 6        PASS   ``TableAddrOrder_A``
-Nominal fill: addresses in order from 0, words nondecreasing ctdc_lut         ctdc_lut_fill         smtbmc yices k = 3        PASS   ``TableMonotone`` covers engine tables only
-Nominal fill: L_lo = L[k_lo], L_hi = L[k_hi], k_lo <= k_hi   ctdc_lut         ctdc_lut_fill         smtbmc yices k = 3        PASS   none
-Interval X of code k at most that of k + 1                   ctdc_lut_channel ctdc_lut_order        smtbmc yices k = 4        PASS   ``IntervalOrder_A``
-Loaded-table check passes only if k_lo <= k_hi               ctdc_lut_check   ctdc_lut_check        smtbmc yices k = 3        PASS   ``CheckPassMeansValid_A``
-... and words of the span nondecreasing                      ctdc_lut_check   ctdc_lut_check        smtbmc yices k = 3        PASS   ``CheckPassMeansValid_A``
-... and L_lo <= L[k_lo] + w, L[k_hi] <= L_hi + w             ctdc_lut_check   ctdc_lut_check        smtbmc yices k = 3        PASS   ``CheckPassMeansValid_A``
-Product of distance 0 is 0                                   expression       ctdc_lut_product_zero smtbmc yices comb.        PASS   none
-Product of distance d + 1 is one step more                   expression       ctdc_lut_product_step smtbmc yices comb.        PASS   none
-Accepted trigger released once, in S + 57                    ctdc_ingress     ctdc_ingress          smtbmc yices k = 4        PASS   ``ReleaseOnce_A``, ``ReleaseOnTime_A``, ``OneRelease_A``
-Released request carries the trigger's code                  ctdc_ingress     ctdc_ingress          smtbmc yices k = 4        PASS   ``ReleaseData_A``
-No release without an accepted trigger                       ctdc_ingress     ctdc_ingress          smtbmc yices k = 4        PASS   ``ReleaseOnce_A``, ``LookupAtRelease_A``
-Age and pending errors exactly when refused                  ctdc_ingress     ctdc_ingress          smtbmc yices k = 4        PASS   ``OneOutcome_A``, ``PendRefused_A``
-Tag steps by one                                             ctdc_ingress     ctdc_ingress          smtbmc yices k = 4        PASS   ``TagStep_A``
-Accepted trigger on tp_o once, in S + 72, nothing else       ingress to merge ctdc_path             smtbmc yices k = 4        PASS   ``ReleaseOnce_A``, ``OutputOnce_A``, ``OutputChannel_A``
-tp_o lane carries the trigger's flag and table version       ingress to merge ctdc_path             smtbmc yices k = 4        PASS   ``OutputPayload_A``
-Output lanes packed from lane 0                              ctdc_sort        ctdc_sort_2, _4       smtbmc yices k = 3, 5     PASS   ``Packed_A``
-Output lanes ordered by {frac, ch}                           ctdc_sort        ctdc_sort_2, _4       smtbmc yices k = 3, 5     PASS   ``Ordered_A``
-Valid lane count kept                                        ctdc_sort        ctdc_sort_2, _4       smtbmc yices k = 3, 5     PASS   ``SizeKept_A``
-Every lane payload kept                                      ctdc_sort        ctdc_sort_2, _4       smtbmc yices k = 3, 5     PASS   ``LaneKept_A``
-Records leave in write order, each once                      ctdc_stream_fifo ctdc_stream_fifo      smtbmc yices k = 6        PASS   ``RecordOrder_A``
-No overflow, no beat from an empty FIFO                      ctdc_stream_fifo ctdc_stream_fifo      smtbmc yices k = 6        PASS   ``NoOverflow_A``, ``NoUnderflow_A``
-TVALID and TDATA held until TREADY                           ctdc_stream_fifo ctdc_stream_fifo      smtbmc yices k = 6        PASS   ``AxisHold_A``
-Events dropped = logged in written gaps + pending            ctdc_merge       ctdc_merge_stream     smtbmc yices k = 3        PASS   ``DropsLogged_A``, ``DropsNotOverLogged_A``
-Every gap marker counts at least one event                   ctdc_merge       ctdc_merge_stream     smtbmc yices k = 3        PASS   ``GapNotEmpty_A``, ``PendingNotEmpty_A``
-tp_o group one base step on, in time order                   ctdc_merge       ctdc_merge_stream     smtbmc yices k = 3        PASS   ``GroupInBase_A``
-Arms never high together                                     ctdc_arm         ctdc_arm              smtbmc yices k = 6        PASS   ``a_arms_exclusive``
-Arms low until initialization ends                           ctdc_arm         ctdc_arm              smtbmc yices k = 6        PASS   ``a_low_before_init``
-Trigger result lowers the trigger arm two cycles             ctdc_arm         ctdc_arm              smtbmc yices k = 6        PASS   ``a_result_lowers``
-Trigger arm low until S + HOLDOFF                            ctdc_arm         ctdc_arm              smtbmc yices k = 6        PASS   ``HoldoffFromStop_A``, ``a_holdoff_kept``
-Trigger arm rises after 64 cycles of cal_arm low             ctdc_arm         ctdc_arm              smtbmc yices k = 6        PASS   ``a_trig_after_cal_gap``
-Trigger arm rise after a forced fall waits 64                ctdc_arm         ctdc_arm              smtbmc yices k = 6        PASS   ``a_forced_fall_gap``, ``TrigRiseGap_A``
-Cal arm rise after 64 low or a result fall                   ctdc_arm         ctdc_arm              smtbmc yices k = 6        PASS   ``CalRiseGap_A``, ``a_forced_fall_cal_gap``
-Cal arm only while collecting, with margin                   ctdc_arm         ctdc_arm              smtbmc yices k = 6        PASS   ``a_cal_only_collecting``, ``a_cal_margin``
-============================================================ ================ ===================== ============ ============ ====== ========================================================
 
-Every depth is the length k of a k-induction, which is also the depth of its
-base case from reset, so each proof is unbounded. "comb." marks a
-combinational check.
+The ``ctdc_path`` proof instantiates the ingress harness, so it also carries
+every assertion of the ingress proof.
 
-The simulation assertions ending in ``_A`` that are not in the units are
-concurrent assertions in ``formal/ctdc_checks.sv``. That file binds one
-checker into each unit, and one into ``ctdc_top`` for the trigger path, and is
-compiled with the top-level testbench, so the assertions run in Verilator with
-the regression. The holdoff reference model (``ctdc_holdoff_model``) is
-defined there once and used both by the arm checker and by the arm proof, so
-that the proof reads ``ctdc_checks.sv`` as well. The bindings are left out
-when ``SYNTHESIS`` is defined. The stream FIFO checker reads the unit's write
-list and write count, and the fill checker the fill address and word of
-``ctdc_lut``, so they must follow a rename of those signals.
+Simulation checkers
+-------------------
+
+The simulation assertions ending in ``_A`` that are not in the units come from
+the checkers below. ``formal/ctdc_checks.sv`` defines them and binds each one
+into its unit (the trigger path checker into ``ctdc_top``). The file is in the
+top-level testbench's file list, so the checkers run in every top-level run of
+``make test``. The bindings are left out when ``SYNTHESIS`` is defined, and the
+unit testbenches do not include the file.
+
+=========================== ==================== =============================================== =====================
+Checker                     Bound into           Assertions                                      Proof
+=========================== ==================== =============================================== =====================
+``ctdc_path_checks``        ``ctdc_top``         ``OutputOnce_A``, ``OutputChannel_A``,          ``ctdc_path``
+                                                 ``OutputPayload_A``
+``ctdc_lut_order_checks``   ``ctdc_lut_channel`` ``IntervalOrder_A``                             ``ctdc_lut_order``
+``ctdc_lut_fill_checks``    ``ctdc_lut``         ``FillOrder_A``, ``FillEdges_A``                ``ctdc_lut_fill``
+``ctdc_lut_check_checks``   ``ctdc_lut_check``   ``CheckPassMeansValid_A``                       ``ctdc_lut_check``
+``ctdc_arm_checks``         ``ctdc_arm``         ``HoldoffFromStop_A``, ``CalRiseGap_A``,        ``ctdc_arm``
+                                                 ``TrigRiseGap_A``
+``ctdc_ingress_checks``     ``ctdc_ingress``     ``ReleaseOnce_A``, ``ReleaseData_A``,           ``ctdc_ingress``
+                                                 ``PendRefused_A``
+``ctdc_sort_checks``        ``ctdc_sort``        ``LaneKept_A``                                  ``ctdc_sort_2``, ``_4``
+``ctdc_stream_fifo_checks`` ``ctdc_stream_fifo`` ``RecordOrder_A``                               ``ctdc_stream_fifo``
+``ctdc_hist_checks``        ``ctdc_hist``        ``BinCount_A``                                  ``ctdc_hist``
+``ctdc_cdf_checks``         ``ctdc_cdf``         ``TableAddrOrder_A``                            ``ctdc_cdf``
+=========================== ==================== =============================================== =====================
+
+The holdoff reference model (``ctdc_holdoff_model``) is defined once in
+``ctdc_checks.sv`` and used both by the arm checker and by the arm proof, so
+that proof reads ``ctdc_checks.sv`` as well. The stream FIFO checker reads the
+unit's write list and write count, and the fill checker the fill address and
+word of ``ctdc_lut``, so they must follow a rename of those signals.
 
 ``OutputOnce_A`` counts the lanes of each channel on ``tp_o`` against the
 releases 15 cycles earlier, and ``OutputPayload_A`` compares flag and version.
 ``IntervalOrder_A`` compares each lookup of a channel with the one before it of
-the same table version. ``FillOrder_A`` and ``FillEdges_A`` check the nominal
-fill, and ``CheckPassMeansValid_A`` recomputes the conditions from the words a
-check of a loaded table reads.
+the same table version. ``CheckPassMeansValid_A`` recomputes the conditions
+from the words a check of a loaded table reads.
 
-With every checker bound we ran latency, extrapolate, load_good, load_bad,
-swap_guard and reset on the small build, and all passed. With the trigger path
-and lookup order checkers only, all_channels (both builds), latency (large),
-arming and stream (small) passed as well. We did not plant faults to see these
-new checkers fire in simulation.
+The merge stream checker (``ctdc_merge_stream_check``) is defined in
+``formal/ctdc_merge_stream_formal.sv`` and is not bound in the testbench, so
+its assertions run in the proof only.
 
 Assumptions
 -----------
@@ -148,9 +182,9 @@ count of a pending gap marker. Both bounds are far beyond any real trace, but
 they are stated on internal state and end longer traces.
 
 ================ =============================================================== ==============================================================
-Unit             Assumption                                                      Reason
+Proof            Assumption                                                      Reason
 ================ =============================================================== ==============================================================
-all              Reset is low in the first cycle and high after it               Reset under traffic is covered by simulation
+all but product  Reset is low in the first cycle and high after it               Reset under traffic is covered by simulation
 ctdc_hist        ``start_i`` only while ``idle_o``                               Scheduler contract, asserted as ``StartWhenIdle``
 ctdc_hist        ``m_i`` from 16 to 22 at start                                  Register range, asserted as ``StartMInRange``
 ctdc_cdf         Bins in order from 0, ``last`` on bin 2,047                     Histogram scan order, asserted as ``BinsInOrder``, ``LastIsTop``
@@ -162,8 +196,8 @@ ctdc_stream_fifo Group packed from lane 0, ``group_size_i`` its size            
 ctdc_stream_fifo ``mark_i`` only after the previous marker is written            A REBASE write is refused until then, asserted as ``OneRebasePending_A``
 ctdc_stream_fifo ``mark_i`` with a rebase record and an empty group              The rebase cycle presents no event, asserted as ``MarkRecKind_A``
 ctdc_merge       Valid input lanes never share a channel                         Lane x carries channel x
-ctdc_merge       Fewer than 2^48 - 1 cycles since the last base load             On state, so it ends longer traces, to keep epoch time unwrapped
-ctdc_merge       A pending gap marker counts fewer than 2^31 events              On state, so it ends longer traces, to keep counts unsaturated
+ctdc_merge       Fewer than 2^48 - 1 cycles since the last base load             On state, to keep epoch time unwrapped
+ctdc_merge       A pending gap marker counts fewer than 2^31 events              On state, to keep counts unsaturated
 ctdc_arm         ``holdoff_i`` at least 64                                       HOLDOFF register floor, asserted as ``a_holdoff_floor``
 lut_order        No code k + 1 past 2,047                                        The pair needs two codes
 lut_order        The two words read stand for one valid table (below)            The hypothesis of the lemma
@@ -183,12 +217,12 @@ and leaves the rebase requests, the stream ready and every calibration,
 window, gain and monitor input free.
 
 A valid table, as the lookup order proof assumes it, is one whose active edges
-and words meet the conditions of the check of a loaded table in the
-specification: k_lo <= k_hi, words nondecreasing from k_lo to k_hi,
-L_lo <= L[k_lo] + w and L[k_hi] <= L_hi + w, with the sums taken without wrap.
-In the cycle its words are read, the harness assumes them for the pair: both
-words in order when both codes lie in the span, L_lo <= L[k + 1] + w when k + 1
-is k_lo, and L[k] <= L_hi + w when k is k_hi.
+and words meet the conditions of Crescent-TDC interface, Check of a loaded
+table: k_lo <= k_hi, words nondecreasing from k_lo to k_hi, L_lo <= L[k_lo] + w
+and L[k_hi] <= L_hi + w, with the sums taken without wrap. In the cycle its
+words are read, the harness assumes them for the pair. Both words are in order
+when both codes lie in the span, L_lo <= L[k + 1] + w when k + 1 is k_lo, and
+L[k] <= L_hi + w when k is k_hi.
 
 Coverage of the invariants
 --------------------------
@@ -203,9 +237,8 @@ Coverage of the invariants
   side of a swap. The nominal table meets the conditions (``ctdc_lut_fill``),
   and so does every loaded table that passes the check, which reads exactly
   the words of the span (``ctdc_lut_check``, one probe code held for the
-  trace, a cover run reaches a pass with the probe in the span). Engine tables
-  have nondecreasing words (``ctdc_cdf``). Overflow lookups give X = 0 by
-  design and are left out.
+  trace). Engine tables have nondecreasing words (``ctdc_cdf``). Overflow
+  lookups give X = 0 by design and are left out.
 * One timestamp per accepted trigger. Each trigger the ingress accepts leaves
   on ``tp_o`` exactly once, in S + 72, in a lane of its own channel with its
   overflow flag and the table version of its release cycle, and no other lane
@@ -224,10 +257,11 @@ Not covered by proofs:
   ``StreamWriteOrder_A`` with its support assertions (``CheckOrder`` set), but
   its k-induction at k = 2 and 3 did not finish within 2 to 10 minutes with
   yices, bitwuzla or boolector, nor did abc pdr, so those assertions are
-  unproved. The checker is not yet bound in the testbench. The proof
-  covers the parts it rests on: every group on ``tp_o`` is in time order and
-  exactly one base step after the one before it, counted from the last base
-  load. ``StreamOrdered_A`` checks the output order in simulation.
+  unproved and ``make formal`` runs the proof with ``CheckOrder`` clear. The
+  proof covers the parts the order rests on: every group on ``tp_o`` is in
+  time order and exactly one base step after the one before it, counted from
+  the last base load. ``StreamOrdered_A`` checks the output order in
+  simulation.
 * Gap accounting and group order are proved on the records written into the
   FIFO, not on AXI4-Stream beats. ``ctdc_stream_fifo`` proves that the
   records leave in write order, each once, and the two proofs are not joined.
@@ -245,6 +279,9 @@ Not covered by proofs:
   11-bit and 16-bit operands.
 * Calibration routing, the cycle counter, the drift gain arithmetic, the
   registers and the scheduler.
+* That each proof can fail. ``make formal`` plants no faults in the proofs, and
+  no planted-fault run of the proofs or of the bound checkers is part of the
+  flow.
 
 Equivalent mutants
 ------------------
@@ -252,20 +289,22 @@ Equivalent mutants
 Two rows of the mutant table survive their tests and are proved equivalent to
 the RTL with eqy instead. ``scripts/formal.sh`` takes the row from
 ``dv/mutants/mutants.tsv``, applies the new text to a copy of the file, runs
-the ``formal/eqy/<id>.eqy`` configuration on the small build and fails unless
-eqy ends in PASS. If the row's line number is stale, the script uses the one
-line that holds the old text and says so. Submodules that the mutant does not
-touch (the divider and the gain multiply for M07, the interrupt and window
-blocks of the register file for M25) are black boxes in both designs, so eqy
-only checks that they see the same inputs. A deliberately different M07 (the
-stored flag inverted) makes the same configuration fail.
+the ``formal/eqy/<id>.eqy`` configuration on the small build with two jobs and
+fails unless eqy ends in PASS. If the row's line number is stale, the script
+uses the one line that holds the old text and says so, and it fails when no
+line or several lines hold it. Submodules that the mutant does not touch (the
+divider and the gain multiply for M07, the interrupt and window blocks of the
+register file for M25) are black boxes in both designs, so eqy only checks
+that they see the same inputs. The ``sat`` strategy is a temporal induction in
+Yosys up to 5 steps, and the ``sby`` strategy a k-induction with smtbmc and
+yices at depth 5.
 
-=== =================== ========================================= ================ ====== =====
-Row File                Mutant                                    Strategy         Result Time
-=== =================== ========================================= ================ ====== =====
-M07 rtl/ctdc_drift.sv   reset value of ``v_event_ok_q`` 1         sat, then sby    PASS   23 s
-M25 rtl/ctdc_regs.sv    default of ``sel_active`` 1               sat              PASS   32 s
-=== =================== ========================================= ================ ====== =====
+=== =================== ========================================= ================
+Row File                Mutant                                    Strategies
+=== =================== ========================================= ================
+M07 rtl/ctdc_drift.sv   reset value of ``v_event_ok_q`` 1         sat, then sby
+M25 rtl/ctdc_regs.sv    default of ``sel_active`` 1               sat
+=== =================== ========================================= ================
 
 * M25. ``sel_active`` and ``sel_ok`` are left unmatched, so the partition of
   ``lut_refused`` holds both, and the SAT check shows that the default of
@@ -273,20 +312,11 @@ M25 rtl/ctdc_regs.sv    default of ``sel_active`` 1               sat           
 * M07. The nets from ``v_event_q`` and ``v_event_ok_q`` to the accumulator's
   multiply input are left unmatched, so one partition holds both registers.
   Both designs start in their reset state (the two registers get their reset
-  values as initial values), and the sby strategy (smtbmc yices, k-induction,
-  depth 5) proves that ``v_ok_i`` is only used while ``v_valid_i`` is high,
-  which never happens in the cycle after a reset.
+  values as initial values), and the sby strategy proves that ``v_ok_i`` is
+  only used while ``v_valid_i`` is high, which never happens in the cycle
+  after a reset.
 
-We checked that the proofs can fail. Thirteen one-line faults, applied to
-copies of the RTL (among them a dropped forward in the histogram, a
-write-row select off by one bank in the FIFO, a reversed sort compare and a
-63-cycle arm gap), each turned their proof into a failure. For the newer
-proofs ten more did the same: a gain stage skipped and a lane tagged with
-the wrong channel (``ctdc_path``), a below-span compare that includes k_lo,
-the extrapolation sign swapped and the k_lo <= k_hi condition dropped
-(``ctdc_lut_order``), a fill word forced to 0 at the top and an L_lo taken
-one code late (``ctdc_lut_fill``), and in the check a reversed order compare,
-a reversed upper-join compare and an address step of two (``ctdc_lut_check``). In the merge stream proof, the borrow of the
-offset subtraction taking the wrong base fails ``GroupInBase_A`` (a 10-cycle
-trace from reset), and a gap after a rebase grown from the count of the gap
-before it fails ``DropsLogged_A`` in the induction step.
+Results
+-------
+
+``make formal`` prints the status and time of each proof and check.
