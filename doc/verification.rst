@@ -48,7 +48,8 @@ Part                         What it does
 ============================ ==============================================================
 
 A test run ends with ``TEST PASSED`` only when the testbench, the scoreboard,
-the APB model and the stream sink report no error. A cycle watchdog
+the APB model and the stream sink report no error, and the runner also fails a
+run whose log holds a Verilator error such as a failed assertion. A cycle watchdog
 (``+MAXCYC=``, 2,000,000 cycles by default) and a wall-clock limit in the
 runner end a run that hangs, and such a run fails.
 
@@ -79,8 +80,9 @@ Test               Builds     Checks
                               read in cycle 0 with one wait state, CONFIG, traffic after reset
 ``cal_accuracy``   large      M = 22 calibration of one channel per engine, 20,000 triggers,
                               rms and peak error, NumPy recomputation of tables and errors
-``cal_model``      both       every channel at M = 16 with manual swap, each table and its
-                              edges read from the shadow bank and again after the swap
+``cal_model``      both       every channel at M = 16 with manual swap, each table, its edges,
+                              the histogram recovered from its words and V_ref against the
+                              model, read from the shadow bank and again after the swap
 ``cal_swaps``      both       16 (small) or 24 (large) calibrated swaps under traffic on every
                               channel, a SWAP swept from six cycles before to six after a
                               lookup, a refused SWAP naming an unready channel, manual swap,
