@@ -5,20 +5,22 @@ The plan was reviewed before any RTL was written, by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported each fault with the case that shows it. A second review of the plan
 added six more cases. The table keeps every finding, the fix now in the
-design, and the test or run that covers it. Test names are those of the run
-lists in ``dv/tests``.
+design, the modules that hold it, and the tests that cover it. Test names are
+those of the run lists in ``dv/tests``. ``unit_hist`` runs the histogram's own
+testbench, and "formal" names a SymbiYosys proof of ``make formal``.
 
 First review
 ------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 40 9 27 18
+   :widths: 6 36 8 26 12 16
 
    * - Case
      - Failing case
      - Severity
      - Fix
+     - Module
      - Covered by
    * - R1
      - With the rings 2% slow, intervals just above T_ref give codes below the
@@ -28,7 +30,8 @@ First review
      - The lookup extends the table linearly past k_lo and k_hi with the mean
        step w, which the CDF computes after the scan and which is swapped with
        the bank.
-     - ``extrapolate``, ``drift``
+     - ``ctdc_lut_channel``, ``ctdc_cdf``
+     - ``extrapolate``, ``lut_clamp``, ``drift``
    * - R2
      - A channel that never enters holdoff, or one with HOLDOFF at its
        minimum, gives its collection no hit, so the engine never reaches its
@@ -37,15 +40,19 @@ First review
      - A watchdog aborts a collection with no hit for CAL_TIMEOUT windows,
        clears the banks, marks the channel starved and moves on. The holdoff
        needed for calibration is stated in the interface.
+     - ``ctdc_hist``, ``ctdc_sched``, ``ctdc_regs_irq``
      - ``cal_starve``
    * - R3
      - Read, register, increment and write taken one cycle each write back on
        the read parity of the bank, so at one hit per cycle every read meets a
        write and hits are lost.
      - high
-     - Read in t, register in t+1, increment in t+2, write in t+3. The gap is
-       odd, so one forwarding compare per bank covers every case.
-     - ``unit_hist``
+     - Read in t, register in t+1, increment in t+2, write in t+3 on the
+       other parity. The gap is odd, so the hit being registered and the hit
+       being written are always in the same bank, and one forwarding compare
+       at the count register covers every case.
+     - ``ctdc_hist``
+     - ``unit_hist``, formal ``ctdc_hist``
    * - R4
      - Clearing and setting TRIG_EN during a conversion lets the macro re-arm,
        and the second result meets a full pending register. A late result
@@ -54,7 +61,8 @@ First review
      - One arming state machine per channel. Every trigger result lowers the
        arm, any other fall keeps it low for 64 cycles, and each arm rises only
        after the other has been low for 64 cycles.
-     - ``arming``
+     - ``ctdc_arm``
+     - ``arming``, formal ``ctdc_arm``
    * - R5
      - An offset or counter change between two groups steps the stream back in
        time, and an offset applied at once can give one event the old integer
@@ -62,14 +70,17 @@ First review
      - medium
      - A rebase is applied in a cycle with no event presented and is logged by
        a marker in that slot. Ordering holds between markers.
-     - ``rebase``, ``stream_rebase``
+     - ``ctdc_merge``, ``ctdc_stream_fifo``
+     - ``rebase``, ``rebase_defer``, ``stream_rebase``
    * - R6
      - A stuck arbiter puts every calibration hit in one bin. The total is
        2^M and the table is monotone, so it would be swapped in and move every
        timestamp by up to 2.2 ns.
      - medium
-     - A bin reaching 2^(M - BIN_SHIFT) fails the table, and so does a span
-       outside SPAN_MIN to SPAN_MAX.
+     - A bin fails the table when its count in either histogram bank
+       reaches 2^(M - BIN_SHIFT - 1), so at a total of 2^(M - BIN_SHIFT) at
+       most. A span outside SPAN_MIN to SPAN_MAX fails it too.
+     - ``ctdc_hist``, ``ctdc_cdf``
      - ``cal_stuck``
    * - R7
      - An identity table after reset is up to 14 samples off until the first
@@ -77,19 +88,22 @@ First review
      - medium
      - Bank 0 is filled with the nominal linear table for the 4 ps step after
        reset.
-     - ``extrapolate``
+     - ``ctdc_lut``
+     - ``extrapolate``, ``regs``
    * - R8
      - A manual swap long after its collection loaded g = 1.0 while the rings
        had drifted, so timestamps jump by up to 44 ps.
      - medium
      - The pending gain of a waiting table is computed every window, and the
        swap loads it. A swap needs GAIN_READY.
+     - ``ctdc_drift``, ``ctdc_regs``
      - ``drift_manual``
    * - R9
      - Every channel without a reference raised the drift fault each window,
        hiding real faults.
      - medium
      - No reference is status (NO_REF) with g = 1.0, not a fault.
+     - ``ctdc_drift``
      - ``drift_noref``
    * - R10
      - At the macro's own calibration rate an M = 22 collection of every
@@ -98,7 +112,10 @@ First review
      - medium
      - The testbench's calibration source reaches one hit per cycle, as the
        macro contract allows. The per-landing runs calibrate one channel per
-       engine, and the full runs are in ``make test-long``.
+       engine, and the full runs are in ``make test-long``. The known-issues
+       list says that the long runs have not been repeated on the current
+       tree.
+     - testbench
      - ``cal_accuracy``, ``make test-long``
 
 Second review
@@ -106,12 +123,13 @@ Second review
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 40 9 27 18
+   :widths: 6 36 8 26 12 16
 
    * - Case
      - Failing case
      - Severity
      - Fix
+     - Module
      - Covered by
    * - S1
      - The table averages the whole collection, but the reference was the
@@ -121,6 +139,7 @@ Second review
      - The reference of a collection is the mean of V over its windows,
        weighted by the hits counted in each. Since the hits add up to 2^M, the
        mean is a shift. A waiting table gets its gain from the latest window.
+     - ``ctdc_drift_acc``
      - ``drift_ramp``
    * - S2
      - A table restored through the window had no drift reference, so it ran
@@ -129,14 +148,17 @@ Second review
      - Each bank keeps its own V_ref, readable and writable as EDGE_VREF. A
        restored table gets its gain from that reference before it can be
        swapped.
+     - ``ctdc_drift``, ``ctdc_regs``
      - ``restore_ref``, ``cal_swaps``
    * - S3
      - A manual swap could activate a failed, half-written or uninitialized
        bank.
      - high
      - Each channel has a shadow-valid flag, cleared at reset, at the start of
-       a collection and by any window write, and set by a passing calibration
-       or SHADOW_LOADED. SWAP is refused with PSLVERR without it.
+       a collection, by a swap, by any window write to the shadow bank and by
+       SHADOW_LOADED. It is set by a passing calibration or by a passing check
+       of a loaded table. SWAP is refused with PSLVERR without it.
+     - ``ctdc_lut_channel``, ``ctdc_regs``
      - ``swap_guard``, ``regs``
    * - S4
      - A rebase applied while a group sat between the subtraction and the
@@ -144,7 +166,8 @@ Second review
      - medium
      - The subtraction sits in the output register stage, and a rebase is
        applied in a cycle in which that stage presents nothing.
-     - ``rebase``
+     - ``ctdc_merge``
+     - ``rebase``, ``rebase_defer``
    * - S5
      - A rebase while the FIFO is full had no place in the log, and later
        drops merged with earlier ones across it.
@@ -152,7 +175,8 @@ Second review
      - Three pending marker slots (gap before, rebase, gap after) are written
        in order as room frees. A second rebase is refused until the first is
        logged.
-     - ``stream_rebase``
+     - ``ctdc_stream_fifo``, ``ctdc_regs``
+     - ``stream_rebase``, ``rebase_full``
    * - S6
      - The 64-cycle wait after a trigger fall before ``cal_arm`` may rise,
        together with the 64-cycle margin at the end of holdoff, needed about
@@ -161,7 +185,8 @@ Second review
      - After a fall caused by a trigger result ``cal_arm`` may rise in the
        next cycle, because no conversion is then in flight. The 64-cycle wait
        stays for falls caused by TRIG_EN.
-     - ``cal_holdoff``
+     - ``ctdc_arm``
+     - ``cal_holdoff``, formal ``ctdc_arm``
 
 Register-file FIFO and loaded-table check
 -----------------------------------------
@@ -173,12 +198,13 @@ loaded through the LUT window (C cases).
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 40 9 27 18
+   :widths: 6 36 8 26 12 16
 
    * - Case
      - Failing case
      - Severity
      - Fix
+     - Module
      - Covered by
    * - F1
      - With the read registered, the text counted room over the banks only and
@@ -187,6 +213,7 @@ loaded through the LUT window (C cases).
      - medium
      - Room is the depth less every record held, read stage, buffer and
        output register included. A beat frees one entry from the next cycle.
+     - ``ctdc_stream_fifo``
      - ``stream``, ``stream_rebase``, formal ``ctdc_stream_fifo``
    * - F2
      - With three markers pending in the small build, a one-event group kept
@@ -196,8 +223,9 @@ loaded through the LUT window (C cases).
      - A pending gap marker, with the rebase behind it, is written on its own
        once room for it and a full group exists, also in a cycle whose group
        is dropped, so the limit of NumCh + 1 records a cycle never binds. The
-       limit is asserted and proved.
-     - ``stream_rebase``, ``rebase``, formal ``ctdc_stream_fifo``
+       limit is asserted, and the stream FIFO proof carries it as a property.
+     - ``ctdc_stream_fifo``
+     - ``stream_rebase``, ``rebase``, ``rebase_full``, formal ``ctdc_stream_fifo``
    * - C1
      - SHADOW_LOADED on a channel whose shadow was already valid left it valid,
        so a SWAP two cycles later was accepted while the check was using the
@@ -206,6 +234,7 @@ loaded through the LUT window (C cases).
      - An accepted SHADOW_LOADED clears SHADOW_VALID and GAIN_READY and
        returns a Ready channel to Idle. The LUT asserts that no swap happens
        while a check runs.
+     - ``ctdc_lut_channel``, ``ctdc_sched``
      - ``load_meet``
    * - C2
      - A SHADOW_LOADED and the scheduler could pick the same channel in the
@@ -215,6 +244,7 @@ loaded through the LUT window (C cases).
      - The command wins. The scheduler skips a channel from the cycle the
        command is decoded until its check ends. The LUT asserts that no
        calibration start or engine write reaches a bank under check.
+     - ``ctdc_sched``, ``ctdc_regs``, ``ctdc_lut_channel``
      - ``load_meet`` (scheduler skip), LUT assertions in every run
    * - C3
      - SHADOW_LOADED before INIT_DONE, or on a bank never loaded, gave an
@@ -222,6 +252,7 @@ loaded through the LUT window (C cases).
      - medium
      - The command is refused before INIT_DONE. The edge registers of bank 1
        reset to k_lo = 2,047 and k_hi = 0, so a bank never loaded fails.
+     - ``ctdc_regs``, ``ctdc_lut_channel``
      - ``load_meet``
    * - C4
      - CAL_STATE during and after a check was not defined, so it was unclear
@@ -229,6 +260,7 @@ loaded through the LUT window (C cases).
      - low
      - CAL_STATE reads Idle during the check. A passed table puts the channel
        in Ready, which the scheduler skips. A failed one leaves it Idle.
+     - ``ctdc_sched``
      - ``load_good``, ``load_bad``
    * - C5
      - The cycle relation between CHECK_BUSY falling and SHADOW_VALID or
@@ -236,4 +268,5 @@ loaded through the LUT window (C cases).
      - low
      - The end cycle is E = T + n + 4 for a span of n words (T + 2 when
        k_lo > k_hi), and CHECK_BUSY reads 0 in the cycle the result is set.
-     - ``load_good``, ``load_bad``, ``load_meet``
+     - ``ctdc_lut_check``
+     - ``load_good``, ``load_bad``, ``load_meet``, formal ``ctdc_lut_check``
