@@ -293,8 +293,9 @@ LUT window and the V_ref write.
 
 * The APB setup phase goes into a flop in cycle n and is decoded in cycle
   n + 1, so no APB input reaches further than a flop. The response flops
-  answer in cycle n + 2. A window access answers once the LUT acknowledges
-  it, and a partly strobed window write runs as a read and a merged write.
+  answer in cycle n + 2. A LUT_DATA or EDGE access other than EDGE_VREF
+  answers once the LUT acknowledges it, and a partly strobed one runs as a
+  read and a merged write.
 * A command decoded in cycle d drives ``swap_req_o``, ``shadow_loaded_o``,
   ``vref_wr_o`` and the first cycle of ``rebase_req_o`` or ``win_req_o`` in
   cycle d + 1. A swap request always comes from the scheduler, which also
