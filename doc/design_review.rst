@@ -111,7 +111,7 @@ First review
        finishes.
      - medium
      - The testbench's calibration source reaches one hit per cycle, as the
-       macro contract allows. The per-landing runs calibrate one channel per
+       macro contract allows. The runs of ``make test`` calibrate one channel per
        engine, and the full runs are in ``make test-long``. The known-issues
        list says that the long runs have not been repeated on the current
        tree.
