@@ -45,14 +45,20 @@ cycle 0 on the APB port and the stream port work. There is only one clock
 domain, so a reset always resets the whole block, and it discards every event,
 marker and calibration in flight.
 
+An APB transfer is seen only through its setup phase, so the first setup phase
+after reset must be in cycle 0 or later. A transfer whose setup phase is
+sampled while the block is in reset, or that is in progress when ``rst_ni``
+falls, is never answered and must be abandoned by the master.
+
 Initialization
 ~~~~~~~~~~~~~~
 
 After reset the block fills bank 0 of every channel with the nominal table and
-clears both histogram banks of every engine. This takes 2,048 cycles, after
-which ``STATUS.INIT_DONE`` reads 1. Until then every macro result is ignored
-(not counted), both arms stay low, and LUT window accesses are refused. Plain
-registers work from cycle 0.
+clears both histogram banks of every engine. This takes 2,048 cycles, and
+``STATUS.INIT_DONE`` reads 1 from cycle 2,048 on. Macro results presented
+before cycle 2,048 are ignored (not counted), both arms stay low until cycle
+2,049, and LUT window accesses and SHADOW_LOADED commands decided before cycle
+2,048 are refused. Plain registers work from cycle 0.
 
 Ports
 -----
@@ -147,7 +153,7 @@ reach any output, and every output is driven from a flop.
    * - ``irq_o``
      - out
      - 1
-     - level interrupt, OR of enabled interrupt status bits
+     - level interrupt, OR of enabled interrupt status bits one cycle earlier
 
 Packed arrays of lanes and channels put lane or channel 0 in the least
 significant position.
@@ -279,11 +285,16 @@ Calibration
 
 Each engine calibrates its own channels one at a time, visiting them
 round-robin in increasing channel order after the last one it visited. After
-reset engine e shows channel e and visits it first. An engine stays on its
-channel until the table is swapped or marked Ready. It
-skips a channel whose CAL_EN bit is clear or whose shadow bank holds a valid
-table that waits for a swap (state Ready). A calibration runs through these
-states, shown in ``CH_STATUS.CAL_STATE``:
+reset engine e shows channel e, and its first visit goes to the lowest-numbered
+of its channels that is eligible, which is channel e when its CAL_EN bit is
+set. An engine stays on its channel until the calibration ends with a swap, a
+Ready table, a failed table or an aborted collection. It skips a channel whose
+CAL_EN bit is clear, whose shadow bank holds a valid table that waits for a
+swap (state Ready), or whose loaded table is waiting for or undergoing its
+check. It also passes over a channel while an APB access to the LUT window
+with LUT_SEL naming that channel, or a SHADOW_LOADED command naming it, is
+decided or carried out. A calibration runs through these states, shown in
+``CH_STATUS.CAL_STATE``:
 
 =========== ================================================================
 State       Meaning
@@ -299,7 +310,8 @@ Ready       the table is valid and waits for a manual swap (5)
 Collection
 ~~~~~~~~~~
 
-M (16 to 22) and the bin limit are sampled when the collection starts. The
+M (16 to 22), the bin limit and CAL_TIMEOUT are sampled when the collection
+starts. The
 engine counts calibration results of its selected channel that have ``ovf``
 low, one histogram bin per code, until exactly 2^M have been counted.
 Calibration results of any other channel, and ones with ``ovf`` set, are
@@ -313,10 +325,12 @@ saturates when its count in either bank reaches 2^(M - BIN_SHIFT - 1), so at a
 total between half of 2^(M - BIN_SHIFT) and 2^(M - BIN_SHIFT). The collection
 then ends within three cycles and the table fails (``FAIL_SAT``).
 
-If CAL_TIMEOUT monitor strobes pass with no hit counted in between, the
-collection is aborted: the channel is marked starved, the starved interrupt is
-raised, its table is left as it was, and the engine moves on after clearing its
-banks (2,048 cycles).
+The collection is aborted at the CAL_TIMEOUT-th monitor strobe without a hit
+counted since the collection started or since its last counted hit. A hit
+counted in the cycle of a strobe resets the count instead. On an abort the
+channel is marked starved, the starved interrupt is raised, its active table is
+left as it was, and the engine moves on after clearing its banks (2,048
+cycles).
 
 Table
 ~~~~~
@@ -349,8 +363,13 @@ and ``GAIN_READY``.
 With AUTO_SWAP set, a passing table is swapped in as soon as its gain is ready.
 With AUTO_SWAP clear it goes to Ready and waits for the SWAP register. A table
 loaded through the LUT window becomes valid only by a SHADOW_LOADED command and
-is then swapped only by the SWAP register, whatever AUTO_SWAP says. The swap
-interrupt is raised on every swap.
+is then swapped only by the SWAP register, whatever AUTO_SWAP says.
+
+A SWAP write accepted in a transfer whose setup phase is in cycle n swaps in
+cycle n + 2, the cycle in which ``pready_o`` is high, so lookups from cycle
+n + 3 on use the new bank. After a swap in cycle T, ``CH_STATUS.VERSION``,
+``ACTIVE_BANK`` and ``CH_GAIN`` read the new values and ``IRQ_STATUS.SWAP`` is
+set from cycle T + 1. The swap interrupt is raised on every swap.
 
 Check of a loaded table
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -376,13 +395,16 @@ table that was already valid or Ready is checked again and cannot be swapped
 while the check runs.
 
 With n = k_hi - k_lo + 1 the check ends in cycle E = T + n + 4, or E = T + 2
-when k_lo > k_hi, so never later than the bound of cycle T + 2,060. In cycle E
+when k_lo > k_hi, so E is at most T + 2,052. In cycle E
 ``CHECK_BUSY`` reads 0, and a table that passes already has ``SHADOW_VALID``
 set. A table that fails leaves ``SHADOW_VALID`` clear and has the sticky
 ``CH_STATUS.LOAD_FAIL`` and ``IRQ_STATUS.LOAD_FAIL`` set in cycle E. A SWAP of
 the channel is then refused as for any invalid shadow. After a pass
-``CAL_STATE`` reads Ready and the scheduler skips the channel until the table
-is swapped in. After a failure it reads Idle, so the channel can be calibrated
+``CAL_STATE`` reads Ready from cycle E + 1, and the scheduler skips the channel
+until the table is swapped in. ``GAIN_READY`` follows the rules of drift
+tracking below, so with V_ref = 0 in the shadow bank it is set from cycle
+E + 1 and a SWAP can be accepted when it is decided in cycle E + 1 or later.
+After a failure ``CAL_STATE`` stays Idle, so the channel can be calibrated
 again.
 
 While its check runs a channel is not selected for calibration, and LUT_DATA or
@@ -412,7 +434,9 @@ cycles of ``mon_valid_i``, and the change is atomic.
   raises the drift interrupt.
 * With CTRL.DRIFT_EN clear every lookup uses g = 1.0, and CH_GAIN reads 1.0.
   The gains go on being tracked, so setting DRIFT_EN again takes effect at
-  once.
+  once. A CTRL write whose setup phase is in cycle n changes the gain used by
+  lookups that start in cycle n + 3 or later, and CH_GAIN reads the new gain
+  from cycle n + 3.
 
 When a collection completes with 2^M hits, the shadow bank's V_ref becomes the
 hit-weighted mean of V over the collection, floor(sum of V_w h_w / 2^M), where
@@ -422,8 +446,8 @@ counts have arrived. While the shadow bank holds a valid table, the block also
 computes each window the pending gain g_p = V / V_ref of the shadow bank.
 ``GAIN_READY`` is set once g_p has been computed from a window whose counts
 arrived after the shadow's V_ref and validity were last set. With V_ref = 0
-in the shadow bank, ``GAIN_READY`` follows ``SHADOW_VALID`` at once and g_p =
-1.0. The swap loads g = g_p. A gain computation for a channel that is under way
+in the shadow bank, ``GAIN_READY`` follows ``SHADOW_VALID`` one cycle later
+and g_p = 1.0. The swap loads g = g_p. A gain computation for a channel that is under way
 when the channel swaps is discarded.
 
 A hit counted in the cycle of a strobe belongs to the window that strobe
@@ -440,6 +464,9 @@ Stream log
 Every event presented on ``tp_o`` is also offered to the stream FIFO in the
 same cycle. Records leave on AXI4-Stream, one per beat, with ``axis_tlast_o``
 high. ``axis_tvalid_o`` stays high with stable data until ``axis_tready_i``.
+A record written in cycle E reaches ``axis_tdata_o`` in cycle E + 3 when the
+FIFO held nothing else, and later otherwise. Records written in one cycle
+leave markers first, then the events in lane order.
 
 Records
 ~~~~~~~
@@ -490,8 +517,13 @@ picks the first cycle T with T >= w + 6, where w is the setup cycle of the
 REBASE write, in which no event is presented on ``tp_o``. In cycle T:
 
 * a counter load makes ``cycle_o`` equal the loaded value in cycle T
-* a new offset is in effect from cycle T on
+* a new offset is in effect from cycle T on, and ACT_OFFSET reads it
 * a rebase marker takes the place of that cycle's empty group in the stream
+* ``IRQ_STATUS.REBASE`` is set
+
+``STATUS.REBASE_BUSY`` reads 1 from cycle w + 2 up to and including the cycle
+in which the marker is written to the FIFO, which is T unless the marker is
+held pending.
 
 Every event therefore uses exactly one counter base and one offset, and events
 before the marker use the old ones. The marker can be held pending behind a
@@ -519,11 +551,13 @@ Each channel has one arming state machine driving both arms.
   except that after a fall caused by a trigger result it may rise in the next
   cycle, because no conversion is then in flight.
 * Both arms stay low until initialization ends. ``trig_arm_o`` then rises when
-  TRIG_EN is set.
+  TRIG_EN is set, first in cycle 2,049.
 
-A channel that triggers continuously gathers calibration hits only when HOLDOFF
-exceeds its results' age by more than 70 cycles. Below that its collections
-time out and the channel is marked starved. A channel with TRIG_EN clear
+After a trigger result of age a presented in cycle A, with TRIG_EN set and the
+channel collecting, ``cal_arm_o`` is high from cycle A + 3 for HOLDOFF - a - 67
+cycles. A channel that triggers continuously therefore gathers calibration
+hits only when HOLDOFF exceeds its results' age by more than 67 cycles. Below
+that its collections time out and the channel is marked starved. A channel with TRIG_EN clear
 calibrates at the rate of the calibration source.
 
 Registers
@@ -562,22 +596,30 @@ register had in cycle n + 1. In particular:
 
 LUT_DATA and EDGE_KLO to EDGE_STEP are checked in cycle n + 1 as well, and a
 refused access is answered in cycle n + 2. An accepted access sends its window
-request in cycle n + 2 and holds it until the LUT acknowledges it, and
-``pready_o`` rises in the cycle after the acknowledge, so such a transfer has
-at least two wait states. A read returns the word of the acknowledge cycle. A
-partly strobed write takes two window accesses. EDGE_VREF is answered like a
-plain register.
+request in cycle n + 2 and holds it until the LUT issues it. The LUT
+acknowledges two cycles after the issue, and ``pready_o`` rises in the cycle
+after the acknowledge. An edge register access is issued at once, so it ends
+with ``pready_o`` in cycle n + 5. A LUT_DATA access to the active bank waits
+for a cycle in which no lookup of the channel reads the bank, so it ends in
+cycle n + 5 or later. A read returns the word as it stood in the issue
+cycle. A write that leaves some byte of the field unstrobed (bytes 0 to 2 of
+LUT_DATA, EDGE_LLO and EDGE_LHI, bytes 0 and 1 of EDGE_KLO, EDGE_KHI and
+EDGE_STEP) is done as a read and a merged write, and ends in cycle n + 9 at
+the earliest. EDGE_VREF is answered like a plain register.
 
 ``pslverr_o`` is set with ``pready_o`` for an unmapped address, a write to a
 read-only register, and a refused access. A refused or erroring write changes
-nothing. ``pprot_i`` is ignored. Byte lanes with ``pstrb_i`` low are left
-unchanged on writable registers and count as zero on W1C and command
-registers. Reads of write-only registers return 0.
+nothing, and ``prdata_o`` is 0 whenever ``pslverr_o`` is set. ``pprot_i`` is
+ignored. Byte lanes with ``pstrb_i`` low are left unchanged on writable
+registers and count as zero on W1C and command registers. Reads of write-only
+registers return 0. Bits outside the fields in the map read as 0 and are
+ignored on writes.
 
 Map
 ~~~
 
-Widths of per-channel fields are NumCh bits, bit c for channel c.
+Widths of per-channel fields are NumCh bits, bit c for channel c. LUT_SEL has
+the same three channel bits in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -791,12 +833,12 @@ Widths of per-channel fields are NumCh bits, bit c for channel c.
    * - 0x0E4
      - EDGE_VREF
      - RW
-     - 
+     - 0
      - [23:0] V_ref
    * - 0x100 + 0x10 c
      - CH_STATUS
      - RO, W1C
-     - 0
+     - 0x4000
      - [7:0] VERSION, [8] ACTIVE_BANK, [11:9] CAL_STATE, [12] SHADOW_VALID, [13] GAIN_READY, [14] NO_REF, [15] STARVED (W1C), [16] FAIL_SAT (W1C), [17] FAIL_SPAN (W1C), [18] FAIL_TOTAL (W1C), [19] DRIFT_FAULT (W1C), [20] CHECK_BUSY, [21] LOAD_FAIL (W1C)
    * - 0x104 + 0x10 c
      - CH_GAIN
@@ -804,14 +846,17 @@ Widths of per-channel fields are NumCh bits, bit c for channel c.
      - 0x400000
      - [23:0] gain g that lookups use, unsigned 2.22
 
-RC counters clear on any write and saturate at their maximum. Every other
-address in 0x000 to 0xFFF is unmapped, including channel blocks of channels
-that the build lacks. CH_STATUS.NO_REF reads 1 after reset.
+RC counters clear on any write, whatever its strobes, and saturate at their
+maximum. Every other address in 0x000 to 0xFFF is unmapped, including channel
+blocks of channels that the build lacks. CH_STATUS reads 0x4000 after reset, with only NO_REF
+set. The edge registers read the nominal values for bank 0 and the values of an
+unloaded bank for bank 1 (see the loaded-table check).
 
 Refused accesses
 ~~~~~~~~~~~~~~~~
 
-These accesses end with PSLVERR and have no effect:
+These accesses end with PSLVERR and have no effect (EDGE stands for EDGE_KLO to
+EDGE_VREF):
 
 * a LUT_DATA or EDGE access before INIT_DONE, or with LUT_SEL naming a channel
   the build lacks
@@ -830,9 +875,7 @@ These accesses end with PSLVERR and have no effect:
 A LUT_DATA or EDGE write to the shadow bank, other than EDGE_VREF, clears the
 channel's SHADOW_VALID and GAIN_READY and returns a Ready channel to Idle. An
 EDGE_VREF write to the shadow bank only clears GAIN_READY until the pending
-gain has been computed against the new reference. A partly strobed LUT_DATA or
-EDGE write reads, merges and writes the word, so it takes two window accesses.
-A REBASE write with neither bit set is accepted and does nothing. A SWAP
+gain has been computed against the new reference. A REBASE write with neither bit set is accepted and does nothing. A SWAP
 command is refused while an automatic swap of that channel is under way.
 
 Where requests meet
@@ -848,8 +891,8 @@ Where requests meet
      - the counter restarts from the cycle's increment
    * - W1C of an IRQ_STATUS or CH_STATUS bit and a hardware set of it
      - the bit stays set
-   * - APB write of TRIG_EN, CAL_EN, HOLDOFF, M and the logic that uses them
-     - the new value is used from the cycle in which ``pready_o`` rises; M, BIN_SHIFT and CAL_TIMEOUT are sampled at the start of a collection, SPAN_MIN and SPAN_MAX at the start of its scan, and HOLDOFF in cycle A + 1 for a trigger result presented in cycle A
+   * - APB write of CTRL, TRIG_EN, CAL_EN, HOLDOFF, M and the logic that uses them
+     - the new value is used from the cycle in which ``pready_o`` rises, except DRIFT_EN, which reaches lookups and CH_GAIN a cycle later; M, BIN_SHIFT and CAL_TIMEOUT are sampled at the start of a collection, SPAN_MIN and SPAN_MAX at the start of its scan, and HOLDOFF in cycle A + 1 for a trigger result presented in cycle A
    * - CAL_EN cleared during a calibration
      - the calibration runs to its end; the channel is not visited again
    * - swap and a lookup on the channel
@@ -890,5 +933,7 @@ loaded table not monotone or not joined        stays invalid, LOAD_FAIL, LOAD_FA
 ============================================== ===================================================
 
 The age of a result presented in cycle A with tag t is (A - t) mod 128, so a
-result more than 127 cycles late aliases. A trigger result is "waiting" from
-its arrival until its lookup starts in cycle S + 57.
+result more than 127 cycles late aliases. An accepted trigger result presented
+in cycle A with an age below 56 is "waiting" in cycles A + 1 to S + 56, so a
+further trigger result of the channel presented in those cycles is dropped. A
+result of age 56 goes to its lookup at once and never waits.

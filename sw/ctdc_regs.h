@@ -64,13 +64,20 @@
 #define CTDC_BIN_SHIFT_RESET        6u
 #define CTDC_SPAN_MIN_RESET         400u
 #define CTDC_SPAN_MAX_RESET         720u
+#define CTDC_CH_STATUS_RESET        0x00004000u
 #define CTDC_CH_GAIN_RESET          0x400000u
 
 /* LIMITS */
+#define CTDC_MAX_CH                 8u
+#define CTDC_LATENCY                72u
 #define CTDC_HOLDOFF_MIN            64u
 #define CTDC_CAL_M_MIN              16u
 #define CTDC_CAL_M_MAX              22u
+#define CTDC_CAL_TIMEOUT_MIN        1u
+/* Spans below this fail whatever SPAN_MIN says. */
+#define CTDC_SPAN_FLOOR             257u
 #define CTDC_LUT_WORDS              2048u
+#define CTDC_FIFO_BANK_RECORDS      64u
 
 /* ID */
 #define CTDC_ID_CODE_SHIFT          16u
@@ -78,8 +85,10 @@
 #define CTDC_ID_CODE                0x4354u
 #define CTDC_ID_MAJOR_SHIFT         8u
 #define CTDC_ID_MAJOR_MASK          0x0000FF00u
+#define CTDC_ID_MAJOR               1u
 #define CTDC_ID_MINOR_SHIFT         0u
 #define CTDC_ID_MINOR_MASK          0x000000FFu
+#define CTDC_ID_MINOR               0u
 
 /* CONFIG */
 #define CTDC_CONFIG_NUM_CH_SHIFT    0u
@@ -145,22 +154,37 @@
 #define CTDC_IRQ_ALL_MASK           0x000003FFu
 
 /* COUNTERS */
+#define CTDC_ERR_AGE_SHIFT          0u
 #define CTDC_ERR_AGE_MASK           0x0000FFFFu
+#define CTDC_ERR_PEND_SHIFT         0u
 #define CTDC_ERR_PEND_MASK          0x0000FFFFu
+#define CTDC_CAL_STRAY_SHIFT        0u
 #define CTDC_CAL_STRAY_MASK         0x0000FFFFu
+#define CTDC_CAL_EXCESS_SHIFT       0u
 #define CTDC_CAL_EXCESS_MASK        0x0000FFFFu
+#define CTDC_DROP_EVENTS_SHIFT      0u
 #define CTDC_DROP_EVENTS_MASK       0xFFFFFFFFu
 
 /* OFFSET AND COUNTER */
+#define CTDC_OFFSET_FRAC_SHIFT      0u
 #define CTDC_OFFSET_FRAC_MASK       0x00FFFFFFu
+#define CTDC_OFFSET_LO_SHIFT        0u
 #define CTDC_OFFSET_LO_MASK         0xFFFFFFFFu
+#define CTDC_OFFSET_HI_SHIFT        0u
 #define CTDC_OFFSET_HI_MASK         0x0000FFFFu
+#define CTDC_CNT_LOAD_LO_SHIFT      0u
 #define CTDC_CNT_LOAD_LO_MASK       0xFFFFFFFFu
+#define CTDC_CNT_LOAD_HI_SHIFT      0u
 #define CTDC_CNT_LOAD_HI_MASK       0x0000FFFFu
+#define CTDC_CNT_LO_SHIFT           0u
 #define CTDC_CNT_LO_MASK            0xFFFFFFFFu
+#define CTDC_CNT_HI_SHIFT           0u
 #define CTDC_CNT_HI_MASK            0x0000FFFFu
+#define CTDC_ACT_OFFSET_FRAC_SHIFT  0u
 #define CTDC_ACT_OFFSET_FRAC_MASK   0x00FFFFFFu
+#define CTDC_ACT_OFFSET_LO_SHIFT    0u
 #define CTDC_ACT_OFFSET_LO_MASK     0xFFFFFFFFu
+#define CTDC_ACT_OFFSET_HI_SHIFT    0u
 #define CTDC_ACT_OFFSET_HI_MASK     0x0000FFFFu
 
 /* REBASE */
@@ -178,11 +202,17 @@
 #define CTDC_LUT_INDEX_MASK         0x000007FFu
 #define CTDC_LUT_DATA_SHIFT         0u
 #define CTDC_LUT_DATA_MASK          0x00FFFFFFu
+#define CTDC_EDGE_KLO_SHIFT         0u
 #define CTDC_EDGE_KLO_MASK          0x000007FFu
+#define CTDC_EDGE_KHI_SHIFT         0u
 #define CTDC_EDGE_KHI_MASK          0x000007FFu
+#define CTDC_EDGE_LLO_SHIFT         0u
 #define CTDC_EDGE_LLO_MASK          0x00FFFFFFu
+#define CTDC_EDGE_LHI_SHIFT         0u
 #define CTDC_EDGE_LHI_MASK          0x00FFFFFFu
+#define CTDC_EDGE_STEP_SHIFT        0u
 #define CTDC_EDGE_STEP_MASK         0x0000FFFFu
+#define CTDC_EDGE_VREF_SHIFT        0u
 #define CTDC_EDGE_VREF_MASK         0x00FFFFFFu
 
 /* CH_STATUS */
@@ -226,5 +256,34 @@
 #define CTDC_CH_GAIN_SHIFT          0u
 #define CTDC_CH_GAIN_MASK           0x00FFFFFFu
 #define CTDC_CH_GAIN_FRAC_BITS      22u
+
+/* TIMESTAMP (48-bit cycle count above a 24-bit fraction) */
+#define CTDC_TS_FRAC_BITS           24u
+#define CTDC_TS_CYCLE_BITS          48u
+#define CTDC_TS_SAMPLE_SHIFT        19u
+#define CTDC_TS_SAMPLE_MASK         0x00F80000u
+#define CTDC_TS_PHASE_MASK          0x0007FFFFu
+
+/* STREAM RECORDS (bit positions in the 128-bit record) */
+#define CTDC_REC_BITS               128u
+#define CTDC_REC_KIND_LSB           126u
+#define CTDC_REC_KIND_WIDTH         2u
+#define CTDC_REC_KIND_EVENT         0u
+#define CTDC_REC_KIND_GAP           1u
+#define CTDC_REC_KIND_REBASE        2u
+/* Bits 71:0 hold the timestamp of an event or gap, and the new offset of a rebase. */
+#define CTDC_REC_TS_LSB             0u
+#define CTDC_REC_TS_WIDTH           72u
+#define CTDC_REC_EVENT_OVF_BIT      125u
+#define CTDC_REC_EVENT_CH_LSB       120u
+#define CTDC_REC_EVENT_CH_WIDTH     3u
+#define CTDC_REC_EVENT_VER_LSB      112u
+#define CTDC_REC_EVENT_VER_WIDTH    8u
+#define CTDC_REC_GAP_LOST_LSB       80u
+#define CTDC_REC_GAP_LOST_WIDTH     32u
+#define CTDC_REC_REBASE_LOADED_BIT  125u
+#define CTDC_REC_REBASE_OFFSET_SET_BIT 124u
+#define CTDC_REC_REBASE_CNT_LSB     72u
+#define CTDC_REC_REBASE_CNT_WIDTH   48u
 
 #endif
