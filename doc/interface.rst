@@ -440,23 +440,24 @@ cycles of ``mon_valid_i``, and the change is atomic.
 
 When a collection completes with 2^M hits, the shadow bank's V_ref becomes the
 hit-weighted mean of V over the collection, floor(sum of V_w h_w / 2^M), where
-h_w is the number of hits counted in window w and V_w that window's V. It is
-set after the window in which the last hit was counted has closed and its
-counts have arrived. While the shadow bank holds a valid table, the block also
-computes each window the pending gain g_p = V / V_ref of the shadow bank.
-``GAIN_READY`` is set once g_p has been computed from a window whose counts
-arrived after the shadow's V_ref and validity were last set. With V_ref = 0
-in the shadow bank, ``GAIN_READY`` follows ``SHADOW_VALID`` one cycle later
-and g_p = 1.0. The swap loads g = g_p. A gain computation for a channel that is under way
-when the channel swaps is discarded.
+h_w is the number of hits counted in window w and V_w that window's V. It is set
+after the window in which the last hit was counted has closed and its counts
+have arrived. While the shadow bank holds a valid table, the block also computes
+each window the pending gain g_p = V / V_ref of the shadow bank. ``GAIN_READY``
+is set once g_p has been computed from a window whose counts arrived after the
+shadow's V_ref and validity were last set. With V_ref = 0 in the shadow bank,
+``GAIN_READY`` follows ``SHADOW_VALID`` one cycle later and g_p = 1.0. The swap
+loads g = g_p. A gain computation for a channel that is under way when the
+channel swaps is discarded.
 
 A hit counted in the cycle of a strobe belongs to the window that strobe
 closes. A window whose V faults adds its hits with the last good V of the
 collection (or 0 if there is none yet). A pending gain of 4 or more raises the
 drift fault and leaves ``GAIN_READY`` low.
 
-Software can read and write each bank's V_ref through the LUT window, so a
-stored calibration can be restored with its reference.
+Software can read the V_ref of either bank and write that of the shadow bank
+through the LUT window (EDGE_VREF), so a stored calibration can be restored
+with its reference.
 
 Stream log
 ----------
@@ -555,10 +556,10 @@ Each channel has one arming state machine driving both arms.
 
 After a trigger result of age a presented in cycle A, with TRIG_EN set and the
 channel collecting, ``cal_arm_o`` is high from cycle A + 3 for HOLDOFF - a - 67
-cycles. A channel that triggers continuously therefore gathers calibration
-hits only when HOLDOFF exceeds its results' age by more than 67 cycles. Below
-that its collections time out and the channel is marked starved. A channel with TRIG_EN clear
-calibrates at the rate of the calibration source.
+cycles. A channel that triggers continuously therefore gathers calibration hits
+only when HOLDOFF exceeds its results' age by more than 67 cycles. Below that
+its collections time out and the channel is marked starved. A channel with
+TRIG_EN clear calibrates at the rate of the calibration source.
 
 Registers
 ---------
@@ -659,17 +660,17 @@ the same three channel bits in both builds.
      - HOLDOFF
      - RW
      - 64
-     - [15:0] cycles from S; a write below 64 stores 64
+     - [15:0] cycles from S; a field value below 64 is stored as 64
    * - 0x018
      - CAL_M
      - RW
      - 22
-     - [4:0] M; a write below 16 stores 16, above 22 stores 22
+     - [4:0] M; a field value below 16 is stored as 16, above 22 as 22
    * - 0x01C
      - CAL_TIMEOUT
      - RW
      - 16
-     - [15:0] monitor windows; a write of 0 stores 1
+     - [15:0] monitor windows; a field value of 0 is stored as 1
    * - 0x020
      - BIN_SHIFT
      - RW
@@ -848,9 +849,9 @@ the same three channel bits in both builds.
 
 RC counters clear on any write, whatever its strobes, and saturate at their
 maximum. Every other address in 0x000 to 0xFFF is unmapped, including channel
-blocks of channels that the build lacks. CH_STATUS reads 0x4000 after reset, with only NO_REF
-set. The edge registers read the nominal values for bank 0 and the values of an
-unloaded bank for bank 1 (see the loaded-table check).
+blocks of channels that the build lacks. CH_STATUS reads 0x4000 after reset,
+with only NO_REF set. The edge registers read the nominal values for bank 0 and
+the values of an unloaded bank for bank 1 (see the loaded-table check).
 
 Refused accesses
 ~~~~~~~~~~~~~~~~
