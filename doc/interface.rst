@@ -311,14 +311,13 @@ Collection
 ~~~~~~~~~~
 
 M (16 to 22), the bin limit and CAL_TIMEOUT are sampled when the collection
-starts. The
-engine counts calibration results of its selected channel that have ``ovf``
-low, one histogram bin per code, until exactly 2^M have been counted.
-Calibration results of any other channel, and ones with ``ovf`` set, are
-dropped and counted in CAL_STRAY. Results of the selected channel after the
-2^M-th are dropped and counted in CAL_EXCESS. An engine keeps its last selected
-channel while it is idle (channel e for engine e after reset), so results of
-that channel outside a collection also count in CAL_EXCESS.
+starts. The engine counts calibration results of its selected channel that have
+``ovf`` low, one histogram bin per code, until exactly 2^M have been counted.
+Calibration results of any other channel, and ones with ``ovf`` set, are dropped
+and counted in CAL_STRAY. Results of the selected channel after the 2^M-th are
+dropped and counted in CAL_EXCESS. An engine keeps its last selected channel
+while it is idle (channel e for engine e after reset), so results of that
+channel outside a collection also count in CAL_EXCESS.
 
 Hits alternate between two histogram banks by cycle parity, and a bin
 saturates when its count in either bank reaches 2^(M - BIN_SHIFT - 1), so at a
@@ -395,17 +394,16 @@ table that was already valid or Ready is checked again and cannot be swapped
 while the check runs.
 
 With n = k_hi - k_lo + 1 the check ends in cycle E = T + n + 4, or E = T + 2
-when k_lo > k_hi, so E is at most T + 2,052. In cycle E
-``CHECK_BUSY`` reads 0, and a table that passes already has ``SHADOW_VALID``
-set. A table that fails leaves ``SHADOW_VALID`` clear and has the sticky
-``CH_STATUS.LOAD_FAIL`` and ``IRQ_STATUS.LOAD_FAIL`` set in cycle E. A SWAP of
-the channel is then refused as for any invalid shadow. After a pass
-``CAL_STATE`` reads Ready from cycle E + 1, and the scheduler skips the channel
-until the table is swapped in. ``GAIN_READY`` follows the rules of drift
-tracking below, so with V_ref = 0 in the shadow bank it is set from cycle
-E + 1 and a SWAP can be accepted when it is decided in cycle E + 1 or later.
-After a failure ``CAL_STATE`` stays Idle, so the channel can be calibrated
-again.
+when k_lo > k_hi, so E is at most T + 2,052. In cycle E ``CHECK_BUSY`` reads 0,
+and a table that passes already has ``SHADOW_VALID`` set. A table that fails
+leaves ``SHADOW_VALID`` clear and has the sticky ``CH_STATUS.LOAD_FAIL`` and
+``IRQ_STATUS.LOAD_FAIL`` set in cycle E. A SWAP of the channel is then refused
+as for any invalid shadow. After a pass ``CAL_STATE`` reads Ready from cycle E +
+1, and the scheduler skips the channel until the table is swapped in.
+``GAIN_READY`` follows the rules of drift tracking below, so with V_ref = 0 in
+the shadow bank it is set from cycle E + 1 and a SWAP can be accepted when it is
+decided in cycle E + 1 or later. After a failure ``CAL_STATE`` stays Idle, so
+the channel can be calibrated again.
 
 While its check runs a channel is not selected for calibration, and LUT_DATA or
 EDGE accesses to its shadow bank and a further SHADOW_LOADED command for it are
@@ -875,9 +873,10 @@ EDGE_VREF):
 
 A LUT_DATA or EDGE write to the shadow bank, other than EDGE_VREF, clears the
 channel's SHADOW_VALID and GAIN_READY and returns a Ready channel to Idle. An
-EDGE_VREF write to the shadow bank only clears GAIN_READY until the pending
-gain has been computed against the new reference. A REBASE write with neither bit set is accepted and does nothing. A SWAP
-command is refused while an automatic swap of that channel is under way.
+EDGE_VREF write to the shadow bank only clears GAIN_READY until the pending gain
+has been computed against the new reference. A REBASE write with neither bit set
+is accepted and does nothing. A SWAP command is refused while an automatic swap
+of that channel is under way.
 
 Where requests meet
 -------------------
