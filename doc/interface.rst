@@ -45,10 +45,10 @@ cycle 0 on the APB port and the stream port work. There is only one clock
 domain, so a reset always resets the whole block, and it discards every event,
 marker and calibration in flight.
 
-An APB transfer is seen only through its setup phase, so the first setup phase
-after reset must be in cycle 0 or later. A transfer whose setup phase is
-sampled while the block is in reset, or that is in progress when ``rst_ni``
-falls, is never answered and must be abandoned by the master.
+A transfer whose setup phase is sampled while the block is in reset, or that
+is in progress when ``rst_ni`` falls, waits in its access phase with
+``pready_o`` low. It is answered as if its setup phase were in cycle 0, so a
+plain register access ends with ``pready_o`` in cycle 2.
 
 Initialization
 ~~~~~~~~~~~~~~

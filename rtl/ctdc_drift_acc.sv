@@ -10,6 +10,7 @@ module ctdc_drift_acc
     input  logic           collect_i,
     input  logic           hit_i,
     input  logic           done_i,
+    input  logic           abort_i,    // collection ended by the watchdog
     input  logic           sat_i,
     input  logic  [MW-1:0] m_i,
     input  logic           v_valid_i,  // V of channel v_ch_i for the last closed window
@@ -82,7 +83,7 @@ module ctdc_drift_acc
         CtxCollect: begin
           if (done_i && !sat_i) begin
             state_d = strobe_i ? CtxFinal : CtxLast;
-          end else if (done_i) begin
+          end else if (done_i || abort_i) begin
             state_d = CtxIdle;
             drop_o  = 1'b1;
             pend_d  = 1'b0;

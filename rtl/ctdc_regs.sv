@@ -91,8 +91,14 @@ module ctdc_regs
   // only a flop. Every access therefore takes at least one wait state.
   apb_req_t req_d, req_q;
   logic access;
+  logic held_d, held_q;  // access started, PREADY not yet given
+  logic pready_d, pready_q;
+  logic in_flight;
 
-  assign req_d.valid = psel_i && !penable_i;
+  // A master whose setup phase fell while this block was in reset waits in the access phase,
+  // so an access phase with nothing in flight starts the access as well.
+  assign in_flight   = access || held_q || pready_q;
+  assign req_d.valid = psel_i && (!penable_i || !in_flight);
   assign req_d.write = pwrite_i;
   assign req_d.addr = paddr_i;
   assign req_d.wdata = pwdata_i;
@@ -517,12 +523,12 @@ module ctdc_regs
   end
 
   // APB RESPONSE
-  logic pready_d, pready_q;
   logic pslverr_d, pslverr_q;
   apb_word_t prdata_d, prdata_q;
 
   always_comb begin
     pready_d  = (access && !win_go) || win_done;
+    held_d    = (held_q || access) && !pready_d;
     pslverr_d = access && error;
     prdata_d  = '0;
     if (access && !req_q.write && !error && !win_go) begin
@@ -536,6 +542,7 @@ module ctdc_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_q           <= '0;
+      held_q          <= 1'b0;
       ctrl_q          <= 2'b11;
       trig_en_q       <= '0;
       cal_en_q        <= '0;
@@ -562,6 +569,7 @@ module ctdc_regs
       prdata_q        <= '0;
     end else begin
       req_q           <= req_d;
+      held_q          <= held_d;
       ctrl_q          <= ctrl_d;
       trig_en_q       <= trig_en_d;
       cal_en_q        <= cal_en_d;

@@ -205,6 +205,7 @@ module ctdc_top
     .eng_hit_i     (hist_hit),
     .eng_done_i    (hist_done),
     .eng_sat_i     (hist_sat),
+    .eng_abort_i   (hist_abort),
     .eng_m_i       (hist_m),
     .gain_ready_o  (gain_ready),
     .no_ref_o      (no_ref),

@@ -68,7 +68,6 @@ export PLACE_DENSITY    ?= 0.55
 export MACRO_PLACE_HALO  = 2 2
 
 # TIMING REPAIR
-# Repair works on estimated parasitics, so it overfixes a little to stay clean after extraction;
-# routing has taken up to 20 ps of hold slack from paths into the register files.
+# Repair works on estimated parasitics, so it overfixes a little to stay clean after extraction.
 export SETUP_SLACK_MARGIN ?= 20
-export HOLD_SLACK_MARGIN ?= 25
+export HOLD_SLACK_MARGIN ?= 15

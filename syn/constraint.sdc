@@ -4,7 +4,10 @@ current_design $design
 # 450 MHz core clock, ASAP7 units are picoseconds
 set clock_period 2222
 create_clock -name core_clock -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks core_clock]
+# Setup takes jitter and skew. Hold compares launch and capture on the same edge, so jitter
+# drops out and only the skew left after the propagated tree is allowed for.
+set_clock_uncertainty -setup 50 [get_clocks core_clock]
+set_clock_uncertainty -hold 20 [get_clocks core_clock]
 
 if {$design eq "ctdc_top"} {
   # Every top port is registered inside the block, so the outside gets most of the cycle.
