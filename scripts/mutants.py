@@ -357,9 +357,16 @@ def run(args):
     if not rows:
         print("no mutants to run")
         return 1
+    # Slowest builds first: the large testbench, then the small one, then the unit testbenches.
+    def build_cost(row):
+        test, size = (row["test"].split() + ["", ""])[:2]
+        return 0 if test.startswith("unit_") else 2 if size == "large" else 1
+
     parallel = max(1, args.jobs // 2)
     with ThreadPoolExecutor(max_workers=parallel) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, args.build, 2), rows))
+        order = sorted(rows, key=build_cost, reverse=True)
+        done = dict(zip((row["id"] for row in order), pool.map(lambda row: run_row(row, args.build, 2), order)))
+    outcomes = [done[row["id"]] for row in rows]
     bad = 0
     waived = 0
     for row, outcome in zip(rows, outcomes):

@@ -20,6 +20,12 @@ waiver_file=dv/coverage_waivers.txt
 timeout_s=${RUN_TIMEOUT:-1500}
 mkdir -p "$out"
 
+# CXX_OPT replaces the C++ optimization level of the generated model (Verilator uses -Os).
+make_flags=()
+if [ -n "${CXX_OPT:-}" ]; then
+  make_flags=(-MAKEFLAGS "OPT_FAST=$CXX_OPT OPT_GLOBAL=$CXX_OPT")
+fi
+
 cov_flags=()
 suffix=""
 if [ $coverage -eq 1 ]; then
@@ -34,7 +40,7 @@ verilate() {
   shift 2
   mkdir -p "$dir"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -O3 -j "$jobs" "${cov_flags[@]}" \
+      --x-assign unique --x-initial unique -O3 -j "$jobs" "${cov_flags[@]}" "${make_flags[@]}" \
       --Mdir "$dir" -o sim --top-module "$top" "$@" >"$dir/build.log" 2>&1; then
     echo "build $dir: FAIL (see $dir/build.log)"
     return 1
@@ -51,6 +57,14 @@ for list in "${lists[@]}"; do
   done <"$list"
 done
 [ ${#runs[@]} -gt 0 ] || { echo "no runs listed"; exit 1; }
+
+# Start the longest runs first, so the last runs do not leave cores idle. The cycle limit
+# stands in for the run time.
+mapfile -t runs < <(for line in "${runs[@]}"; do
+  limit=0
+  [[ $line =~ \+MAXCYC=([0-9]+) ]] && limit=${BASH_REMATCH[1]}
+  printf '%s\t%s\n' "$limit" "$line"
+done | sort -s -t $'\t' -k1,1nr | cut -f2-)
 
 # BUILDS
 declare -A need
