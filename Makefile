@@ -17,9 +17,11 @@ all: lint elab test
 # Units whose own tests pass take part in the mutant run.
 MUTANT_UNITS ?= ingress,lut,drift,merge,hist,cdf,seq
 
-# The CI regression is the coverage run.
+# The CI regression is the coverage run. The proofs run beside the mutant builds because they
+# use little more than one core.
 ci: COVERAGE = 1
-ci: lint elab test formal mutants
+ci: lint elab test
+	$(MAKE) -k -j2 formal mutants
 
 # LINT
 lint:

@@ -295,7 +295,9 @@ def run_row(row, build, jobs):
         handle.writelines(lines)
     with open(os.path.join(work, "run.list"), "w") as handle:
         handle.write(row["test"] + "\n")
-    env = dict(os.environ, JOBS=str(jobs), RUN_TIMEOUT="900")
+    # The mutant runs are short, so the C++ build dominates. Unoptimized C++ builds about four
+    # times faster and the run takes longer by less than that saves.
+    env = dict(os.environ, JOBS=str(jobs), RUN_TIMEOUT="900", CXX_OPT="-O0")
     result = subprocess.run(["bash", "scripts/regress.sh", "sim", "run.list"], cwd=work, env=env,
                             capture_output=True, text=True)
     with open(os.path.join(work, "run.log"), "w") as handle:
@@ -357,10 +359,12 @@ def run(args):
     if not rows:
         print("no mutants to run")
         return 1
-    # Slowest builds first: the large testbench, then the small one, then the unit testbenches.
+    # Slowest rows first: the full testbench before the unit ones, large before small, then by
+    # cycle limit.
     def build_cost(row):
         test, size = (row["test"].split() + ["", ""])[:2]
-        return 0 if test.startswith("unit_") else 2 if size == "large" else 1
+        limit = re.search(r"\+MAXCYC=(\d+)", row["test"])
+        return (not test.startswith("unit_"), size == "large", int(limit[1]) if limit else 0)
 
     parallel = max(1, args.jobs // 2)
     with ThreadPoolExecutor(max_workers=parallel) as pool:
