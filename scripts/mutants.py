@@ -295,7 +295,9 @@ def run_row(row, build, jobs):
         handle.writelines(lines)
     with open(os.path.join(work, "run.list"), "w") as handle:
         handle.write(row["test"] + "\n")
-    env = dict(os.environ, JOBS=str(jobs), RUN_TIMEOUT="900")
+    # The mutant runs are short, so the C++ build dominates. Unoptimized C++ builds about four
+    # times faster and the run takes longer by less than that saves.
+    env = dict(os.environ, JOBS=str(jobs), RUN_TIMEOUT="900", CXX_OPT="-O0")
     result = subprocess.run(["bash", "scripts/regress.sh", "sim", "run.list"], cwd=work, env=env,
                             capture_output=True, text=True)
     with open(os.path.join(work, "run.log"), "w") as handle:
@@ -357,9 +359,18 @@ def run(args):
     if not rows:
         print("no mutants to run")
         return 1
+    # Slowest rows first: the full testbench before the unit ones, large before small, then by
+    # cycle limit.
+    def build_cost(row):
+        test, size = (row["test"].split() + ["", ""])[:2]
+        limit = re.search(r"\+MAXCYC=(\d+)", row["test"])
+        return (not test.startswith("unit_"), size == "large", int(limit[1]) if limit else 0)
+
     parallel = max(1, args.jobs // 2)
     with ThreadPoolExecutor(max_workers=parallel) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, args.build, 2), rows))
+        order = sorted(rows, key=build_cost, reverse=True)
+        done = dict(zip((row["id"] for row in order), pool.map(lambda row: run_row(row, args.build, 2), order)))
+    outcomes = [done[row["id"]] for row in rows]
     bad = 0
     waived = 0
     for row, outcome in zip(rows, outcomes):
