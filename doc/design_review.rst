@@ -270,3 +270,41 @@ loaded through the LUT window (C cases).
        k_lo > k_hi), and CHECK_BUSY reads 0 in the cycle the result is set.
      - ``ctdc_lut_check``
      - ``load_good``, ``load_bad``, ``load_meet``, formal ``ctdc_lut_check``
+
+Release audit
+-------------
+
+Before the release the documents were read against the RTL, and two faults of
+the RTL were found. Each has a top-level test written from the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 26 12 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Module
+     - Covered by
+   * - A1
+     - A collection aborted by the watchdog left the drift context of its
+       channel open, so the shadow reference stayed unfinished. A table then
+       loaded through the window without an EDGE_VREF write passed its check
+       but never got GAIN_READY, and SWAP was refused until the engine started
+       another collection.
+     - medium
+     - The abort of the histogram ends the drift context like a failed
+       collection, so the shadow has no reference and GAIN_READY follows
+       SHADOW_VALID.
+     - ``ctdc_drift_acc``
+     - ``load_after_abort``
+   * - A2
+     - The register block started an access only from a setup phase. A master
+       whose setup phase fell while the block was in reset waited in its
+       access phase for ever.
+     - high
+     - An access phase with no access in flight starts the access, so such a
+       transfer is answered as if its setup phase were in cycle 0.
+     - ``ctdc_regs``
+     - ``apb_reset_meet``

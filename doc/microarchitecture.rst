@@ -266,7 +266,9 @@ Drift
   collection, where h counts the hits of each window, in a five-stage
   multiply-accumulate with 24-bit adds. ``eng_done_i`` without ``eng_sat_i``
   closes the sum once the window of the last hit has its V. The mean, a shift
-  by M, becomes the V_ref of the shadow bank of channel ``eng_ch_i``.
+  by M, becomes the V_ref of the shadow bank of channel ``eng_ch_i``. A
+  saturated or aborted collection (``eng_abort_i``) ends the sum without a
+  reference, and the shadow of that channel then reads as having none.
 
 Merge
 ~~~~~
@@ -293,7 +295,8 @@ LUT window and the V_ref write.
 
 * The APB setup phase goes into a flop in cycle n and is decoded in cycle
   n + 1, so no APB input reaches further than a flop. The response flops
-  answer in cycle n + 2. A LUT_DATA or EDGE access other than EDGE_VREF
+  answer in cycle n + 2. An access phase with no access in flight is taken
+  as a setup phase, which answers a master whose setup phase fell in reset. A LUT_DATA or EDGE access other than EDGE_VREF
   answers once the LUT acknowledges it, and a partly strobed one runs as a
   read and a merged write.
 * A command decoded in cycle d drives ``swap_req_o``, ``shadow_loaded_o``,
