@@ -609,11 +609,137 @@ task automatic reset_ports();
   end
 endtask
 
+// APB_RESET_MEET
+// A point of the clock period away from both edges, counted from the falling edge.
+function automatic longint period_point();
+  longint point;
+  point = 1 + longint'($urandom % 32'(TRefFs - 2));
+  if (point == TRefFs / 2) point++;
+  return point;
+endfunction
+
+task automatic meet_release(int low_edges, longint rise);
+  repeat (low_edges) @(negedge clk);
+  #(rise);
+  rst_ni = 1'b1;
+endtask
+
+task automatic expect_meet(string what, bit err);
+  if (u_apb.last_ready_cycle != 2 || err) begin
+    tb_error($sformatf(
+             "%s: PREADY in cycle %0d with PSLVERR %0d, expected cycle 2 with PSLVERR 0",
+             what,
+             u_apb.last_ready_cycle,
+             err
+             ));
+  end
+endtask
+
+// The setup phase is sampled in reset, from the first rising edge after rst_ni falls to the edge
+// that ends reset. Half the transfers start at the first falling edge after rst_ni rises.
+task automatic meet_after_rise(bit is_write);
+  logic        [31:0] value;
+  logic        [31:0] data;
+  bit                 err;
+  int                 low_edges;
+  longint             rise;
+  int                 last_start;
+  int                 start_edges;
+  string              what;
+
+  value = 32'(65 + $urandom % 65471);  // legal HOLDOFF, not the reset value
+  low_edges = 1 + int'($urandom % 6);
+  rise = period_point();
+  last_start = low_edges + ((rise > TRefFs / 2) ? 2 : 1);
+  start_edges = ($urandom % 2 == 0) ? low_edges + 1 : 1 + int'($urandom % 32'(last_start));
+  what = $sformatf(
+      "set up at falling edge %0d of reset, rst_ni high at edge %0d + %0d fs",
+      start_edges,
+      low_edges,
+      rise
+  );
+  if (is_write) what = {"HOLDOFF write ", what};
+  else what = {"ID read ", what};
+
+  @(negedge clk);
+  #(period_point());
+  rst_ni = 1'b0;
+  fork
+    meet_release(low_edges, rise);
+    begin
+      repeat (start_edges - 1) @(negedge clk);
+      u_apb.setup_start(is_write, is_write ? RegHoldoff : RegId, value, '1);
+      if (high_edges > 1) tb_error({what, ": setup phase not sampled in reset"});
+      u_apb.access_hold(data, err);
+    end
+  join
+
+  expect_meet(what, err);
+  if (is_write) begin
+    u_apb.read_check(RegHoldoff, value);
+  end else if (data !== SpecId) begin
+    tb_error($sformatf("%s: ID 0x%08h", what, data));
+  end
+endtask
+
+// rst_ni falls between the falling edge that starts the setup phase and the rising edge at which
+// PREADY would be sampled.
+task automatic meet_at_fall(logic [11:0] addr, logic [31:0] value);
+  logic   [31:0] data;
+  bit            err;
+  longint        fall;
+  int            low_edges;
+  longint        rise;
+  string         what;
+
+  tb_reset();
+  wait_cycles(3 + int'($urandom % 20));
+  fall = 1 + longint'($urandom % 32'(5 * TRefFs / 2 - 1));
+  if (fall % (TRefFs / 2) == 0) fall++;
+  low_edges = 1 + int'($urandom % 6);
+  rise = period_point();
+  what = $sformatf(
+      "write 0x%03h with rst_ni low %0d fs after setup, high at edge %0d + %0d fs",
+      addr,
+      fall,
+      low_edges,
+      rise
+  );
+
+  fork
+    begin
+      u_apb.setup_start(1'b1, addr, value, '1);
+      u_apb.access_hold(data, err);
+    end
+    begin
+      @(negedge clk);
+      #(fall);
+      rst_ni = 1'b0;
+      meet_release(low_edges, rise);
+    end
+  join
+
+  expect_meet(what, err);
+  u_apb.read_check(addr, value);
+endtask
+
+task automatic apb_reset_meet();
+  int unsigned rounds;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 8;
+  for (int round = 0; round < rounds; round++) begin
+    meet_after_rise(1'b0);
+    meet_after_rise(1'b1);
+    meet_at_fall(RegHoldoff, 32'(65 + $urandom % 65471));
+    meet_at_fall(RegOffsetLo, {1'b1, 31'($urandom)});
+  end
+endtask
+
 // DISPATCH
 task automatic run_regs_test(input string name, inout bit found);
   case (name)
     "regs": regs();
     "reset_ports": reset_ports();
+    "apb_reset_meet": apb_reset_meet();
     default: return;
   endcase
   found = 1'b1;
