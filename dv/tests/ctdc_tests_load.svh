@@ -686,12 +686,111 @@ task automatic load_meet();
   end
 endtask
 
+// LOAD_AFTER_ABORT
+// The watchdog aborts a collection of the last channel and CAL_EN is then cleared, so no
+// collection follows. A table restored through the window without an EDGE_VREF write leaves
+// the shadow V_ref at 0, so the table must be ready when its check passes and swap in at once.
+task automatic load_after_abort();
+  cal_table               t;
+  logic            [31:0] status;
+  logic            [31:0] irq_status;
+  logic            [31:0] data;
+  longint                 accepted;
+  longint                 stop;
+  longint unsigned        events_before;
+  int                     c;
+  int unsigned            version;
+  bit                     active;
+  c = NumCh - 1;
+  load_start();
+  load_traffic_mask[c] = 1'b0;
+  u_apb.write(RegIrqEnable, (32'h1 << IrqStarved) | (32'h1 << IrqStatusLoadFail));
+  u_apb.write(RegCalTimeout, 2);
+  u_apb.write(RegCalEn, 32'h1 << c);
+
+  // Watchdog abort
+  // CAL_EN is cleared as soon as STARVED reads 1, well inside the 2,048 cycles the engine
+  // spends clearing its banks, so the engine never starts another collection.
+  stop = cyc + 6 * WindowLen;
+  do ch_status(c, status); while (!status[StStarved] && cyc < stop);
+  u_apb.write(RegCalEn, 0);
+  if (!status[StStarved]) tb_error($sformatf("channel %0d not starved: 0x%08h", c, status));
+  u_apb.read(RegIrqStatus, irq_status);
+  if (!irq_status[IrqStarved] || irq !== 1'b1) begin
+    tb_error($sformatf("no starved interrupt, IRQ_STATUS 0x%08h", irq_status));
+  end
+  wait_cal_state(c, CalIdle, 4 * WindowLen);
+  ch_status(c, status);
+  version = st_version(status);
+  active  = status[StActiveBank];
+  if (version != 0 || active || status[StShadowValid] || status[StGainReady]) begin
+    tb_error($sformatf("aborted collection left CH_STATUS 0x%08h", status));
+  end
+
+  // Shadow reference left by the abort
+  load_select(c, !active, 0);
+  u_apb.read(RegEdgeVref, data);
+  if (data != 0) tb_error($sformatf("shadow V_ref reads %0d after the abort", data));
+
+  // Restore without EDGE_VREF
+  t = load_realistic(c);
+  if (t.vref != 0 || t.load_fault() != "") begin
+    tb_error("model table is not a passing table without a reference");
+  end
+  load_traffic_mask[c] = 1'b1;
+  for (int k = 0; k < NumBins; k++) u_apb.write(RegLutData, t.word[k]);
+  u_apb.write(RegEdgeKLo, t.k_lo);
+  u_apb.write(RegEdgeKHi, t.k_hi);
+  u_apb.write(RegEdgeLLo, t.l_lo);
+  u_apb.write(RegEdgeLHi, t.l_hi);
+  u_apb.write(RegEdgeStep, t.step);
+  u_apb.read(RegEdgeVref, data);
+  if (data != 0) tb_error($sformatf("shadow V_ref reads %0d after the restore", data));
+
+  // Check and readiness
+  load_mark(NumCh'(1) << c, accepted);
+  load_wait(c, t, accepted, "restore after an abort", status);
+  if (!status[StShadowValid] || status[ChStatusLoadFail]) begin
+    tb_error($sformatf("restore after an abort: check ended with CH_STATUS 0x%08h", status));
+  end
+  wait_cycles(4);
+  ch_status(c, status);
+  if (!status[StShadowValid] || !status[StGainReady] || st_state(status) != 32'(CalReady)) begin
+    tb_error($sformatf("restored table without a reference not ready: CH_STATUS 0x%08h", status));
+  end
+  u_apb.read(RegIrqStatus, irq_status);
+  if (irq_status[IrqStatusLoadFail]) tb_error("LOAD_FAIL interrupt on a passing table");
+  load_expect_version(c, version, "restore after an abort, before SWAP");
+
+  // Swap and use
+  load_swap(c, t, "restore after an abort");
+  ch_status(c, status);
+  if (status[StActiveBank] == active || !status[StNoRef]) begin
+    tb_error($sformatf("restore after an abort: CH_STATUS 0x%08h after SWAP", status));
+  end
+  check_gain(c, longint'(CalGainOne), "restored table without a reference");
+  events_before = load_events_seen[c];
+  stop = cyc + 40_000;
+  while (load_events_seen[c] < events_before + 200 && cyc < stop) wait_cycles(64);
+  if (load_events_seen[c] < events_before + 200) begin
+    tb_error($sformatf(
+             "channel %0d gave %0d events after the swap", c, load_events_seen[c] - events_before));
+  end
+  if (load_ver_seen[c] != (version + 1) % 256) begin
+    tb_error($sformatf("channel %0d events carry version %0d after the swap", c, load_ver_seen[c]));
+  end
+  check_gain(c, longint'(CalGainOne), "restored table after further windows");
+  load_traffic = 1'b0;
+  drain(4000);
+endtask
+
 // DISPATCH
 task automatic run_load_test(input string name, inout bit found);
   case (name)
     "load_good": load_good();
     "load_bad": load_bad();
     "load_meet": load_meet();
+    "load_after_abort": load_after_abort();
     default: return;
   endcase
   found = 1'b1;
