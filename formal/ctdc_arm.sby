@@ -6,12 +6,13 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_arm.sv ctdc_checks.sv ctdc_arm_formal.sv --top ctdc_arm_formal
+read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_merge_pkg.sv rtl/ctdc_arm.sv ctdc_checks.sv ctdc_arm_formal.sv --top ctdc_arm_formal
 prep -top ctdc_arm_formal
 
 [files]
 rtl/include/ctdc_assert.svh ../rtl/include/ctdc_assert.svh
 rtl/ctdc_pkg.sv ../rtl/ctdc_pkg.sv
+rtl/ctdc_merge_pkg.sv ../rtl/ctdc_merge_pkg.sv
 rtl/ctdc_arm.sv ../rtl/ctdc_arm.sv
 ctdc_checks.sv
 ctdc_arm_formal.sv
