@@ -1,5 +1,16 @@
 // Checkers bound into the units in simulation, and the models they share with the proofs.
 
+// SHARED CHECKS
+// A check that a proof also reads is an immediate assertion there, so that the induction assumes
+// each one in its own step.
+`ifdef SYNTHESIS
+`define CTDC_CHECK(name, expr) always_comb if (rst_ni) name : assert (expr);
+`else
+`define CTDC_CHECK(name, expr) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (expr)) \
+    else $error("%m: %s failed", `"name`");
+`endif
+
 // HOLDOFF REFERENCE
 // Cycles left until the latest S + HOLDOFF, from the trigger results seen by one arm.
 module ctdc_holdoff_model
@@ -40,6 +51,46 @@ module ctdc_holdoff_model
   assign holdoff_left_o = holdoff_left_q;
 endmodule
 
+// LANE EXPECTATION
+// Lanes of each channel against the triggers expected, and the flag and version of every lane.
+module ctdc_lane_expect
+  import ctdc_pkg::*;
+#(
+    parameter int unsigned NumCh  = 8,
+    parameter type         lane_t = tp_lane_t
+) (
+    input  lane_t [NumCh-1:0] lanes_i,
+    input  logic  [NumCh-1:0] expect_i,
+    input  logic  [NumCh-1:0] expect_ovf_i,
+    input  ver_t  [NumCh-1:0] expect_ver_i,
+    output logic  [NumCh-1:0] once_o,  // bit c: channel c has a lane exactly when expected
+    output logic  [NumCh-1:0] match_o  // bit x: lane x is empty or carries what its channel expects
+);
+  for (genvar c = 0; c < NumCh; c++) begin : gen_ch
+    logic [ChW:0] count;
+
+    always_comb begin
+      count = '0;
+      for (int unsigned x = 0; x < NumCh; x++) begin
+        count += (ChW + 1)'(lanes_i[x].valid && lanes_i[x].ch == ch_t'(c));
+      end
+    end
+
+    assign once_o[c] = count == (ChW + 1)'(expect_i[c]);
+  end
+
+  for (genvar x = 0; x < NumCh; x++) begin : gen_lane
+    always_comb begin
+      match_o[x] = !lanes_i[x].valid || 32'(lanes_i[x].ch) < NumCh;
+      for (int unsigned c = 0; c < NumCh; c++) begin
+        if (lanes_i[x].valid && 32'(lanes_i[x].ch) == c) begin
+          match_o[x] &= lanes_i[x].ovf == expect_ovf_i[c] && lanes_i[x].ver == expect_ver_i[c];
+        end
+      end
+    end
+  end
+endmodule
+
 // TRIGGER PATH
 module ctdc_path_checks
   import ctdc_pkg::*;
@@ -52,55 +103,57 @@ module ctdc_path_checks
     input ver_t        [NumCh-1:0] version_i,
     input tp_lane_t    [NumCh-1:0] tp_o
 );
-  `include "ctdc_assert.svh"
-
   localparam int unsigned Delay = Latency - ReleaseAge;
 
+  // Row k holds the releases of k + 1 cycles ago, with their flag and table version.
   logic [NumCh-1:0] release_q    [Delay];
   logic [NumCh-1:0] release_ovf_q[Delay];
   ver_t [NumCh-1:0] release_ver_q[Delay];
-  int unsigned      filled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      filled_q <= 0;
-    end else if (filled_q < Delay) begin
-      filled_q <= filled_q + 1;
+      for (int unsigned k = 0; k < Delay; k++) begin
+        release_q[k]     <= '0;
+        release_ovf_q[k] <= '0;
+        release_ver_q[k] <= '0;
+      end
+    end else begin
+      for (int unsigned c = 0; c < NumCh; c++) begin
+        release_q[0][c]     <= lookup_i[c].valid;
+        release_ovf_q[0][c] <= lookup_i[c].ovf;
+      end
+      release_ver_q[0] <= version_i;
+      for (int unsigned k = 1; k < Delay; k++) begin
+        release_q[k]     <= release_q[k-1];
+        release_ovf_q[k] <= release_ovf_q[k-1];
+        release_ver_q[k] <= release_ver_q[k-1];
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned c = 0; c < NumCh; c++) begin
-      release_q[0][c]     <= lookup_i[c].valid;
-      release_ovf_q[0][c] <= lookup_i[c].ovf;
-      release_ver_q[0][c] <= version_i[c];
-    end
-    for (int unsigned k = 1; k < Delay; k++) begin
-      release_q[k]     <= release_q[k-1];
-      release_ovf_q[k] <= release_ovf_q[k-1];
-      release_ver_q[k] <= release_ver_q[k-1];
-    end
-  end
+  logic [NumCh-1:0] once;
+  logic [NumCh-1:0] match;
 
-  function automatic int unsigned count_lanes(tp_lane_t [NumCh-1:0] lanes, int unsigned c);
-    int unsigned count;
-    count = 0;
-    for (int unsigned x = 0; x < NumCh; x++) begin
-      count += int'(lanes[x].valid && 32'(lanes[x].ch) == c);
-    end
-    return count;
-  endfunction
+  ctdc_lane_expect #(
+      .NumCh (NumCh),
+      .lane_t(tp_lane_t)
+  ) u_output (
+      .lanes_i     (tp_o),
+      .expect_i    (release_q[Delay-1]),
+      .expect_ovf_i(release_ovf_q[Delay-1]),
+      .expect_ver_i(release_ver_q[Delay-1]),
+      .once_o      (once),
+      .match_o     (match)
+  );
 
   // Every release leaves on tp_o exactly once, Delay cycles later, with its flag and version.
   for (genvar c = 0; c < NumCh; c++) begin : gen_ch
-    `CTDC_ASSERT(OutputOnce_A, filled_q == Delay |-> count_lanes(tp_o, c) == int'(release_q[Delay-1][c]))
+    `CTDC_CHECK(OutputOnce_A, once[c])
   end
 
   for (genvar x = 0; x < NumCh; x++) begin : gen_lane
-    `CTDC_ASSERT(OutputChannel_A, tp_o[x].valid |-> 32'(tp_o[x].ch) < NumCh)
-    `CTDC_ASSERT(OutputPayload_A, filled_q == Delay && tp_o[x].valid && 32'(tp_o[x].ch) < NumCh
-                 |-> tp_o[x].ovf == release_ovf_q[Delay-1][tp_o[x].ch]
-                 && tp_o[x].ver == release_ver_q[Delay-1][tp_o[x].ch])
+    `CTDC_CHECK(OutputChannel_A, !tp_o[x].valid || 32'(tp_o[x].ch) < NumCh)
+    `CTDC_CHECK(OutputPayload_A, match[x])
   end
 endmodule
 
@@ -286,20 +339,24 @@ module ctdc_arm_checks
 endmodule
 
 // TRIGGER RELEASE
+// Each result is judged a cycle after it is presented. Age is counted from its stop cycle to the
+// cycle it was presented, from the tag seen on tag_o in that cycle.
 module ctdc_ingress_checks
   import ctdc_pkg::*;
 #(
     parameter int unsigned NumCh = 8
 ) (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        init_done_i,
-    input macro_res_t  [NumCh-1:0]     macro_res_i,
-    input tag_t                        tag_o,
-    input lookup_req_t [NumCh-1:0]     lookup_o,
-    input logic        [NumCh-1:0]     err_pend_o
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    init_done_i,
+    input macro_res_t  [NumCh-1:0] macro_res_i,
+    input tag_t                    tag_o,
+    input lookup_req_t [NumCh-1:0] lookup_o,
+    input logic        [NumCh-1:0] trig_seen_o,
+    input logic        [NumCh-1:0] err_age_o,
+    input logic        [NumCh-1:0] err_pend_o
 );
-  `include "ctdc_assert.svh"
+  localparam int unsigned DueW = MaxAge;  // release due in 0 to MaxAge - 1 cycles
 
   tag_t shown_tag_q;
 
@@ -312,37 +369,55 @@ module ctdc_ingress_checks
   end
 
   for (genvar c = 0; c < NumCh; c++) begin : gen_ch
-    macro_res_t          res_q;
-    logic [MaxAge-1:0]   due_q;  // bit i: release due i cycles from now
-    logic                ovf_q;
-    code_t               code_q;
-    tag_t                age;
-    tag_t                wait_cycles;
-    logic                age_ok;
-    logic                pend_busy;
-    logic                accept;
-    logic                bypass;
-
-    assign age         = shown_tag_q - res_q.tag;
-    assign wait_cycles = tag_t'(MaxAge) - age;
-    assign age_ok      = age >= tag_t'(1) && age <= tag_t'(MaxAge);
-    assign pend_busy   = due_q != '0;
-    assign accept      = res_q.valid && !res_q.cal && age_ok && !pend_busy;
-    assign bypass      = accept && wait_cycles == '0;
+    macro_res_t            res_q;
+    logic       [DueW-1:0] due_q;  // bit i: release due i cycles from now
+    logic       [DueW-1:0] due_d;
+    logic                  ovf_q;
+    code_t                 code_q;
+    tag_t                  age;
+    tag_t                  wait_cycles;  // cycles from now to the release
+    logic                  trig;
+    logic                  age_ok;
+    logic                  pend_busy;
+    logic                  accept;
+    logic                  bypass;
+    logic                  release_due;
+    logic                  release_ovf;
+    code_t                 release_code;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        res_q  <= '0;
+        res_q <= '0;
+      end else begin
+        res_q       <= macro_res_i[c];
+        res_q.valid <= macro_res_i[c].valid && init_done_i;
+      end
+    end
+
+    assign age         = shown_tag_q - res_q.tag;
+    assign wait_cycles = tag_t'(MaxAge) - age;  // release in S + 57, now is A + 1
+    assign trig        = res_q.valid && !res_q.cal;
+    assign age_ok      = age >= tag_t'(1) && age <= tag_t'(MaxAge);
+
+    // A result in the input register during the release cycle arrived while the other waited.
+    assign pend_busy   = due_q != '0;
+    assign accept      = trig && age_ok && !pend_busy;
+    assign bypass      = accept && wait_cycles == '0;
+
+    always_comb begin
+      due_d = {1'b0, due_q[DueW-1:1]};
+      if (accept && !bypass) begin
+        due_d[wait_cycles-1] = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
         due_q  <= '0;
         ovf_q  <= 1'b0;
         code_q <= '0;
       end else begin
-        res_q       <= macro_res_i[c];
-        res_q.valid <= macro_res_i[c].valid && init_done_i;
-        due_q       <= due_q >> 1;
-        if (accept && !bypass) begin
-          due_q[wait_cycles-1'b1] <= 1'b1;
-        end
+        due_q <= due_d;
         if (accept) begin
           ovf_q  <= res_q.ovf;
           code_q <= res_q.code;
@@ -350,11 +425,16 @@ module ctdc_ingress_checks
       end
     end
 
-    `CTDC_ASSERT(ReleaseOnce_A, lookup_o[c].valid == (due_q[0] || bypass))
-    `CTDC_ASSERT(ReleaseData_A,
-                 due_q[0] |-> lookup_o[c].ovf == ovf_q && lookup_o[c].code == code_q)
-    `CTDC_ASSERT(PendRefused_A,
-                 err_pend_o[c] == (res_q.valid && !res_q.cal && age_ok && pend_busy))
+    assign release_due  = due_q[0] || bypass;
+    assign release_ovf  = bypass ? res_q.ovf : ovf_q;
+    assign release_code = bypass ? res_q.code : code_q;
+
+    `CTDC_CHECK(SeenIsTrigger_A, trig_seen_o[c] == trig)
+    `CTDC_CHECK(AgeRefused_A, err_age_o[c] == (trig && !age_ok))
+    `CTDC_CHECK(PendRefused_A, err_pend_o[c] == (trig && age_ok && pend_busy))
+    `CTDC_CHECK(ReleaseOnce_A, lookup_o[c].valid == release_due)
+    `CTDC_CHECK(ReleaseData_A, !release_due
+                || (lookup_o[c].ovf == release_ovf && lookup_o[c].code == release_code))
   end
 endmodule
 
@@ -409,16 +489,6 @@ module ctdc_sort_checks
 endmodule
 
 // STREAM LOG ORDER AND GAPS
-// The proof reads the checks as immediate assertions, so that the induction assumes each one in
-// its own step.
-`ifdef SYNTHESIS
-`define CTDC_STREAM_CHECK(name, expr) always_comb if (rst_ni) name : assert (expr);
-`else
-`define CTDC_STREAM_CHECK(name, expr) \
-  name : assert property (@(posedge clk_i) disable iff (!rst_ni) expr) \
-    else $error("%m: %s failed", `"name`");
-`endif
-
 module ctdc_merge_stream_check
   import ctdc_pkg::*;
   import ctdc_merge_pkg::*;
@@ -513,6 +583,7 @@ module ctdc_merge_stream_check
     gap_counted  = 1'b1;
     logged_sum   = '0;
     after_rebase = 1'b0;
+    rel          = '0;
     for (int unsigned j = 0; j < NumBanks; j++) begin
       if (SlotW'(j) < written_i) begin
         rel = ts_of(record_i[j]) - (after_rebase ? cur_start : write_start);
@@ -559,11 +630,11 @@ module ctdc_merge_stream_check
   end
 
   if (CheckOrder) begin : gen_order
-    `CTDC_STREAM_CHECK(StreamWriteOrder_A, in_order)
+    `CTDC_CHECK(StreamWriteOrder_A, in_order)
   end
-  `CTDC_STREAM_CHECK(GapNotEmpty_A, gap_counted)
-  `CTDC_STREAM_CHECK(DropsLogged_A, owed_q == pending)
-  `CTDC_STREAM_CHECK(DropsNotOverLogged_A, !owed_q[OwedW-1])
+  `CTDC_CHECK(GapNotEmpty_A, gap_counted)
+  `CTDC_CHECK(DropsLogged_A, owed_q == pending)
+  `CTDC_CHECK(DropsNotOverLogged_A, !owed_q[OwedW-1])
 
   // INDUCTION SUPPORT
   // Group events sit in the cycle before the base, written and pending ones at least two back.
@@ -586,29 +657,26 @@ module ctdc_merge_stream_check
     end
   end
 
-  `CTDC_STREAM_CHECK(GroupInBase_A, group_ok)
-  `CTDC_STREAM_CHECK(EpochWithMarker_A,
-                     old_epoch_q == (state_i inside {RebaseMark, RebaseWait}))
-  `CTDC_STREAM_CHECK(RebasePendingWait_A, rebase_valid_i == (state_i == RebaseWait))
-  `CTDC_STREAM_CHECK(MarkSlotEmpty_A, state_i != RebaseMark || !group_i[0].valid)
-  `CTDC_STREAM_CHECK(PostWithRebase_A, !post_valid_i || rebase_valid_i)
+  `CTDC_CHECK(GroupInBase_A, group_ok)
+  `CTDC_CHECK(EpochWithMarker_A, old_epoch_q == (state_i inside {RebaseMark, RebaseWait}))
+  `CTDC_CHECK(RebasePendingWait_A, rebase_valid_i == (state_i == RebaseWait))
+  `CTDC_CHECK(MarkSlotEmpty_A, state_i != RebaseMark || !group_i[0].valid)
+  `CTDC_CHECK(PostWithRebase_A, !post_valid_i || rebase_valid_i)
   if (CheckOrder) begin : gen_order_support
-    `CTDC_STREAM_CHECK(LastBeforeBase_A,
-                       !last_valid_q || old_epoch_q || before_base(last_rel_q, cycles_q, 2))
-    `CTDC_STREAM_CHECK(PreBeforeBase_A,
-                       !pre_valid_i || old_epoch_q
-                       || before_base(pre_ts_i - cur_start, cycles_q, 2))
-    `CTDC_STREAM_CHECK(PreAfterLast_A,
-                       !pre_valid_i || !last_valid_q || pre_ts_i - write_start >= last_rel_q)
-    `CTDC_STREAM_CHECK(PostBeforeBase_A,
-                       !post_valid_i || before_base(post_ts_i - cur_start, cycles_q, 2))
+    `CTDC_CHECK(LastBeforeBase_A,
+                !last_valid_q || old_epoch_q || before_base(last_rel_q, cycles_q, 2))
+    `CTDC_CHECK(PreBeforeBase_A,
+                !pre_valid_i || old_epoch_q
+                || before_base(pre_ts_i - cur_start, cycles_q, 2))
+    `CTDC_CHECK(PreAfterLast_A,
+                !pre_valid_i || !last_valid_q || pre_ts_i - write_start >= last_rel_q)
+    `CTDC_CHECK(PostBeforeBase_A,
+                !post_valid_i || before_base(post_ts_i - cur_start, cycles_q, 2))
   end
-  `CTDC_STREAM_CHECK(PendingNotEmpty_A,
-                     (!pre_valid_i || pre_lost_i != '0) && (!post_valid_i || post_lost_i != '0))
+  `CTDC_CHECK(PendingNotEmpty_A,
+              (!pre_valid_i || pre_lost_i != '0) && (!post_valid_i || post_lost_i != '0))
 
 endmodule
-
-`undef CTDC_STREAM_CHECK
 
 // STREAM FIFO
 module ctdc_stream_fifo_checks

@@ -6,11 +6,13 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_ingress.sv ctdc_ingress_formal.sv --top ctdc_ingress_formal
+read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_merge_pkg.sv rtl/ctdc_ingress.sv ctdc_checks.sv ctdc_ingress_formal.sv --top ctdc_ingress_formal
 prep -top ctdc_ingress_formal
 
 [files]
 rtl/include/ctdc_assert.svh ../rtl/include/ctdc_assert.svh
 rtl/ctdc_pkg.sv ../rtl/ctdc_pkg.sv
+rtl/ctdc_merge_pkg.sv ../rtl/ctdc_merge_pkg.sv
 rtl/ctdc_ingress.sv ../rtl/ctdc_ingress.sv
+ctdc_checks.sv
 ctdc_ingress_formal.sv

@@ -1,4 +1,4 @@
-// Trigger release of the ingress against a model kept from the macro pins and tag_o.
+// Trigger release of the ingress against the model kept from the macro pins and tag_o.
 module ctdc_ingress_formal
   import ctdc_pkg::*;
 #(
@@ -13,9 +13,7 @@ module ctdc_ingress_formal
     input cyc_t                     cnt_load_value_i,
     input ch_t        [NumEng-1:0]  eng_ch_i,
     output lookup_req_t [NumCh-1:0] lookup_o,
-    output cyc_t                    cnt_o,
-    output logic        [NumCh-1:0] expect_o,  // model releases a trigger in this cycle
-    output logic        [NumCh-1:0] expect_ovf_o
+    output cyc_t                    cnt_o
 );
   localparam int unsigned DueW = MaxAge;  // release due in 0 to MaxAge - 1 cycles
 
@@ -83,102 +81,41 @@ module ctdc_ingress_formal
   end
 
   // RELEASE MODEL
-  // Each result is judged a cycle after it is presented. Age is counted from its stop cycle
-  // to the cycle it was presented, from the tag seen on tag_o in that cycle.
-  for (genvar c = 0; c < NumCh; c++) begin : gen_ch
-    macro_res_t           res_q;
-    tag_t                 shown_tag_q;  // tag_o in the cycle the result was presented
-    logic      [DueW-1:0] due_q;  // bit i: release due i cycles from now
-    logic      [DueW-1:0] due_d;
-    logic                 ovf_q;
-    code_t                code_q;
-    tag_t                 age;
-    logic                 trig;
-    logic                 age_ok;
-    logic                 pend_busy;
-    logic                 accept;
-    logic                 bypass;
-    tag_t                 wait_cycles;  // cycles from now to the release
+  // The release model and its checks are the ones bound into the ingress in simulation.
+  ctdc_ingress_checks #(
+      .NumCh(NumCh)
+  ) u_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_i(init_done_i),
+      .macro_res_i(macro_res_i),
+      .tag_o      (tag),
+      .lookup_o   (lookup),
+      .trig_seen_o(trig_seen),
+      .err_age_o  (err_age),
+      .err_pend_o (err_pend)
+  );
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        res_q       <= '0;
-        shown_tag_q <= '0;
-      end else begin
-        res_q       <= macro_res_i[c];
-        res_q.valid <= macro_res_i[c].valid && init_done_i;
-        shown_tag_q <= tag;
-      end
-    end
-
-    assign age         = shown_tag_q - res_q.tag;
-    assign trig        = res_q.valid && !res_q.cal;
-    assign age_ok      = age >= tag_t'(1) && age <= tag_t'(MaxAge);
-    assign wait_cycles = tag_t'(MaxAge) - age;  // release in S + 57, now is A + 1
-
-    // A result in the input register during the release cycle arrived while the other waited.
-    assign pend_busy   = due_q != '0;
-    assign accept      = trig && age_ok && !pend_busy;
-    assign bypass      = accept && wait_cycles == '0;
-
-    always_comb begin
-      due_d = {1'b0, due_q[DueW-1:1]};
-      if (accept && !bypass) begin
-        due_d[wait_cycles-1] = 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        due_q  <= '0;
-        ovf_q  <= 1'b0;
-        code_q <= '0;
-      end else begin
-        due_q <= due_d;
-        if (accept) begin
-          ovf_q  <= res_q.ovf;
-          code_q <= res_q.code;
-        end
-      end
-    end
-
-    assign expect_o[c]     = due_q[0] || bypass;
-    assign expect_ovf_o[c] = bypass ? res_q.ovf : ovf_q;
-
-    // PROPERTIES
-    always_comb begin
-      if (rst_ni) begin
-        seen_is_trigger: assert (trig_seen[c] == trig);
-        age_error: assert (err_age[c] == (trig && !age_ok));
-        pend_error: assert (err_pend[c] == (trig && age_ok && !accept));
-        release_on_time: assert (lookup[c].valid == (due_q[0] || bypass));
-        if (bypass) begin
-          bypass_data: assert (lookup[c].ovf == res_q.ovf && lookup[c].code == res_q.code);
-        end
-        if (due_q[0]) begin
-          release_data: assert (lookup[c].ovf == ovf_q && lookup[c].code == code_q);
-        end
-      end
-    end
-
-    // INDUCTION SUPPORT
-    always_comb begin
-      if (rst_ni) begin
-        assert (u_dut.res_q[c] == res_q);
-        assert (!tag_valid_q || shown_tag_q == tag_q);
-        assert (u_dut.pend_q[c].valid == (due_q != '0));
-        assert (u_dut.pend_due_q[c] == due_q[0]);
-        if (due_q != '0) begin
-          assert (due_q == DueW'(1) << u_dut.gen_trig[c].pend_wait_q);
-          assert (u_dut.pend_q[c].ovf == ovf_q && u_dut.pend_q[c].code == code_q);
-        end
-      end
+  // INDUCTION SUPPORT
+  always_comb begin
+    if (rst_ni) begin
+      assert (!tag_valid_q || u_check.shown_tag_q == tag_q);
+      assert (u_dut.release_tag_q == tag - tag_t'(ReleaseAge));
     end
   end
 
-  always_comb begin
-    if (rst_ni) begin
-      assert (u_dut.release_tag_q == tag - tag_t'(ReleaseAge));
+  for (genvar c = 0; c < NumCh; c++) begin : gen_ch
+    always_comb begin
+      if (rst_ni) begin
+        assert (u_dut.res_q[c] == u_check.gen_ch[c].res_q);
+        assert (u_dut.pend_q[c].valid == (u_check.gen_ch[c].due_q != '0));
+        assert (u_dut.pend_due_q[c] == u_check.gen_ch[c].due_q[0]);
+        if (u_check.gen_ch[c].due_q != '0) begin
+          assert (u_check.gen_ch[c].due_q == DueW'(1) << u_dut.gen_trig[c].pend_wait_q);
+          assert (u_dut.pend_q[c].ovf == u_check.gen_ch[c].ovf_q);
+          assert (u_dut.pend_q[c].code == u_check.gen_ch[c].code_q);
+        end
+      end
     end
   end
 

@@ -30,16 +30,12 @@ module ctdc_path_formal
 );
   localparam int unsigned Levels = sort_stages(NumCh);
   localparam int unsigned PadStages = pad_stages(NumCh);
-  localparam int unsigned Delay = Latency - ReleaseAge;  // release to tp_o
   localparam int unsigned SortFirst = LutStages + GainStages;  // delay index of sort level 0
-  localparam int unsigned PadFirst = SortFirst + Levels;
 
   // UNITS
   logic                            init_done;
   lookup_req_t    [NumCh-1:0]      lookup;
   cyc_t                            cnt;
-  logic           [NumCh-1:0]      expect_now;
-  logic           [NumCh-1:0]      expect_ovf_now;
   logic                            cnt_load;
   cyc_t                            cnt_load_value;
   interval_lane_t [NumCh-1:0]      interval_lane;
@@ -80,9 +76,7 @@ module ctdc_path_formal
       .cnt_load_value_i(cnt_load_value),
       .eng_ch_i        (eng_ch_i),
       .lookup_o        (lookup),
-      .cnt_o           (cnt),
-      .expect_o        (expect_now),
-      .expect_ovf_o    (expect_ovf_now)
+      .cnt_o           (cnt)
   );
 
   ctdc_lut #(
@@ -163,163 +157,97 @@ module ctdc_path_formal
       .drop_events_o   (drop_events)
   );
 
-  // EXPECTED OUTPUTS
-  // Row k holds the triggers released k + 1 cycles ago, with their flag and table version.
-  logic [NumCh-1:0] expect_q    [Delay];
-  logic [NumCh-1:0] expect_ovf_q[Delay];
-  ver_t [NumCh-1:0] expect_ver_q[Delay];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned k = 0; k < Delay; k++) begin
-        expect_q[k]     <= '0;
-        expect_ovf_q[k] <= '0;
-        expect_ver_q[k] <= '0;
-      end
-    end else begin
-      expect_q[0]     <= expect_now;
-      expect_ovf_q[0] <= expect_ovf_now;
-      expect_ver_q[0] <= version;
-      for (int unsigned k = 1; k < Delay; k++) begin
-        expect_q[k]     <= expect_q[k-1];
-        expect_ovf_q[k] <= expect_ovf_q[k-1];
-        expect_ver_q[k] <= expect_ver_q[k-1];
-      end
-    end
-  end
-
-  // Lanes of one channel in a group, and whether every valid lane carries what its channel expects.
-  function automatic int unsigned count_tp(tp_lane_t [NumCh-1:0] lanes, int unsigned c);
-    int unsigned count;
-    count = 0;
-    for (int unsigned x = 0; x < NumCh; x++) begin
-      count += int'(lanes[x].valid && 32'(lanes[x].ch) == c);
-    end
-    return count;
-  endfunction
-
-  function automatic logic tp_match(tp_lane_t [NumCh-1:0] lanes, logic [NumCh-1:0] ovf,
-                                    ver_t [NumCh-1:0] ver);
-    logic ok;
-    ok = 1'b1;
-    for (int unsigned x = 0; x < NumCh; x++) begin
-      if (lanes[x].valid) begin
-        ok &= 32'(lanes[x].ch) < NumCh;
-        for (int unsigned c = 0; c < NumCh; c++) begin
-          if (32'(lanes[x].ch) == c) begin
-            ok &= lanes[x].ovf == ovf[c] && lanes[x].ver == ver[c];
-          end
-        end
-      end
-    end
-    return ok;
-  endfunction
-
-  function automatic int unsigned count_frac(frac_lane_t [NumCh-1:0] lanes, int unsigned c);
-    int unsigned count;
-    count = 0;
-    for (int unsigned x = 0; x < NumCh; x++) begin
-      count += int'(lanes[x].valid && 32'(lanes[x].ch) == c);
-    end
-    return count;
-  endfunction
-
-  function automatic logic frac_match(frac_lane_t [NumCh-1:0] lanes, logic [NumCh-1:0] ovf,
-                                      ver_t [NumCh-1:0] ver);
-    logic ok;
-    ok = 1'b1;
-    for (int unsigned x = 0; x < NumCh; x++) begin
-      if (lanes[x].valid) begin
-        ok &= 32'(lanes[x].ch) < NumCh;
-        for (int unsigned c = 0; c < NumCh; c++) begin
-          if (32'(lanes[x].ch) == c) begin
-            ok &= lanes[x].ovf == ovf[c] && lanes[x].ver == ver[c];
-          end
-        end
-      end
-    end
-    return ok;
-  endfunction
-
   // PROPERTIES
-  for (genvar c = 0; c < NumCh; c++) begin : gen_out
-    always_comb begin
-      if (rst_ni) begin
-        once_on_time: assert (count_tp(tp, c) == int'(expect_q[Delay-1][c]));
-      end
-    end
-  end
-
-  always_comb begin
-    if (rst_ni) begin
-      lane_payload: assert (tp_match(tp, expect_ovf_q[Delay-1], expect_ver_q[Delay-1]));
-    end
-  end
+  // The output checks and their release rows are the ones bound into the top level in simulation.
+  ctdc_path_checks #(
+      .NumCh(NumCh)
+  ) u_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .lookup_i (lookup),
+      .version_i(version),
+      .tp_o     (tp)
+  );
 
   // INDUCTION SUPPORT
   // Each stage holds the triggers released the matching number of cycles ago.
   for (genvar c = 0; c < NumCh; c++) begin : gen_ch
     always_comb begin
       if (rst_ni) begin
-        assert (lookup[c].valid == expect_now[c]);
-        assert (u_lut.gen_ch[c].u_channel.read_valid_q == expect_q[0][c]);
-        assert (u_lut.gen_ch[c].u_channel.mul_valid_q == expect_q[1][c]);
-        assert (u_lut.gen_ch[c].u_channel.lane_q.valid == expect_q[2][c]);
-        assert (u_drift.gen_lane[c].u_gain_mul.valid1_q == expect_q[3][c]);
-        assert (u_drift.gen_lane[c].u_gain_mul.valid2_q == expect_q[4][c]);
-        assert (u_drift.gen_lane[c].u_gain_mul.valid3_q == expect_q[5][c]);
-        assert (u_drift.gen_lane[c].u_gain_mul.valid4_q == expect_q[6][c]);
-        if (expect_q[0][c]) begin
-          assert (u_lut.gen_ch[c].u_channel.read_ovf_q == expect_ovf_q[0][c]);
-          assert (u_lut.gen_ch[c].u_channel.read_version_q == expect_ver_q[0][c]);
+        assert (u_lut.gen_ch[c].u_channel.read_valid_q == u_check.release_q[0][c]);
+        assert (u_lut.gen_ch[c].u_channel.mul_valid_q == u_check.release_q[1][c]);
+        assert (u_lut.gen_ch[c].u_channel.lane_q.valid == u_check.release_q[2][c]);
+        assert (u_drift.gen_lane[c].u_gain_mul.valid1_q == u_check.release_q[3][c]);
+        assert (u_drift.gen_lane[c].u_gain_mul.valid2_q == u_check.release_q[4][c]);
+        assert (u_drift.gen_lane[c].u_gain_mul.valid3_q == u_check.release_q[5][c]);
+        assert (u_drift.gen_lane[c].u_gain_mul.valid4_q == u_check.release_q[6][c]);
+        if (u_check.release_q[0][c]) begin
+          assert (u_lut.gen_ch[c].u_channel.read_ovf_q == u_check.release_ovf_q[0][c]);
+          assert (u_lut.gen_ch[c].u_channel.read_version_q == u_check.release_ver_q[0][c]);
         end
-        if (expect_q[1][c]) begin
-          assert (u_lut.gen_ch[c].u_channel.mul_ovf_q == expect_ovf_q[1][c]);
-          assert (u_lut.gen_ch[c].u_channel.mul_version_q == expect_ver_q[1][c]);
+        if (u_check.release_q[1][c]) begin
+          assert (u_lut.gen_ch[c].u_channel.mul_ovf_q == u_check.release_ovf_q[1][c]);
+          assert (u_lut.gen_ch[c].u_channel.mul_version_q == u_check.release_ver_q[1][c]);
         end
-        if (expect_q[2][c]) begin
+        if (u_check.release_q[2][c]) begin
           assert (u_lut.gen_ch[c].u_channel.lane_q.ch == ch_t'(c));
-          assert (u_lut.gen_ch[c].u_channel.lane_q.ovf == expect_ovf_q[2][c]);
-          assert (u_lut.gen_ch[c].u_channel.lane_q.ver == expect_ver_q[2][c]);
+          assert (u_lut.gen_ch[c].u_channel.lane_q.ovf == u_check.release_ovf_q[2][c]);
+          assert (u_lut.gen_ch[c].u_channel.lane_q.ver == u_check.release_ver_q[2][c]);
         end
-        if (expect_q[3][c]) begin
+        if (u_check.release_q[3][c]) begin
           assert (u_drift.gen_lane[c].u_gain_mul.tag1_q.ch == ch_t'(c));
-          assert (u_drift.gen_lane[c].u_gain_mul.tag1_q.ovf == expect_ovf_q[3][c]);
-          assert (u_drift.gen_lane[c].u_gain_mul.tag1_q.ver == expect_ver_q[3][c]);
+          assert (u_drift.gen_lane[c].u_gain_mul.tag1_q.ovf == u_check.release_ovf_q[3][c]);
+          assert (u_drift.gen_lane[c].u_gain_mul.tag1_q.ver == u_check.release_ver_q[3][c]);
         end
-        if (expect_q[4][c]) begin
+        if (u_check.release_q[4][c]) begin
           assert (u_drift.gen_lane[c].u_gain_mul.tag2_q.ch == ch_t'(c));
-          assert (u_drift.gen_lane[c].u_gain_mul.tag2_q.ovf == expect_ovf_q[4][c]);
-          assert (u_drift.gen_lane[c].u_gain_mul.tag2_q.ver == expect_ver_q[4][c]);
+          assert (u_drift.gen_lane[c].u_gain_mul.tag2_q.ovf == u_check.release_ovf_q[4][c]);
+          assert (u_drift.gen_lane[c].u_gain_mul.tag2_q.ver == u_check.release_ver_q[4][c]);
         end
-        if (expect_q[5][c]) begin
+        if (u_check.release_q[5][c]) begin
           assert (u_drift.gen_lane[c].u_gain_mul.tag3_q.ch == ch_t'(c));
-          assert (u_drift.gen_lane[c].u_gain_mul.tag3_q.ovf == expect_ovf_q[5][c]);
-          assert (u_drift.gen_lane[c].u_gain_mul.tag3_q.ver == expect_ver_q[5][c]);
+          assert (u_drift.gen_lane[c].u_gain_mul.tag3_q.ovf == u_check.release_ovf_q[5][c]);
+          assert (u_drift.gen_lane[c].u_gain_mul.tag3_q.ver == u_check.release_ver_q[5][c]);
         end
-        if (expect_q[6][c]) begin
+        if (u_check.release_q[6][c]) begin
           assert (u_drift.gen_lane[c].u_gain_mul.tag4_q.ch == ch_t'(c));
-          assert (u_drift.gen_lane[c].u_gain_mul.tag4_q.ovf == expect_ovf_q[6][c]);
-          assert (u_drift.gen_lane[c].u_gain_mul.tag4_q.ver == expect_ver_q[6][c]);
-        end
-        for (int unsigned l = 0; l < Levels; l++) begin
-          assert (count_frac(u_merge.u_sort.level_in[l+1], c) == int'(expect_q[SortFirst+l][c]));
-        end
-        for (int unsigned p = 0; p < PadStages; p++) begin
-          assert (count_frac(u_merge.pad_in[p+1], c) == int'(expect_q[PadFirst+p][c]));
+          assert (u_drift.gen_lane[c].u_gain_mul.tag4_q.ovf == u_check.release_ovf_q[6][c]);
+          assert (u_drift.gen_lane[c].u_gain_mul.tag4_q.ver == u_check.release_ver_q[6][c]);
         end
       end
     end
   end
 
-  always_comb begin
-    if (rst_ni) begin
-      for (int unsigned l = 0; l < Levels; l++) begin
-        assert (frac_match(u_merge.u_sort.level_in[l+1], expect_ovf_q[SortFirst+l],
-                           expect_ver_q[SortFirst+l]));
-      end
-      for (int unsigned p = 0; p < PadStages; p++) begin
-        assert (frac_match(u_merge.pad_in[p+1], expect_ovf_q[PadFirst+p], expect_ver_q[PadFirst+p]));
+  // Sort levels and pad stages hold the releases of the matching cycle.
+  for (genvar l = 0; l < Levels + PadStages; l++) begin : gen_stage
+    localparam int unsigned Row = SortFirst + l;
+
+    frac_lane_t [NumCh-1:0] lanes;
+    logic       [NumCh-1:0] once;
+    logic       [NumCh-1:0] match;
+
+    if (l < Levels) begin : gen_sort
+      assign lanes = u_merge.u_sort.level_in[l+1];
+    end else begin : gen_pad
+      assign lanes = u_merge.pad_in[l-Levels+1];
+    end
+
+    ctdc_lane_expect #(
+        .NumCh (NumCh),
+        .lane_t(frac_lane_t)
+    ) u_expect (
+        .lanes_i     (lanes),
+        .expect_i    (u_check.release_q[Row]),
+        .expect_ovf_i(u_check.release_ovf_q[Row]),
+        .expect_ver_i(u_check.release_ver_q[Row]),
+        .once_o      (once),
+        .match_o     (match)
+    );
+
+    always_comb begin
+      if (rst_ni) begin
+        assert (&once);
+        assert (&match);
       end
     end
   end
