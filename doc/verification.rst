@@ -59,109 +59,115 @@ Tests
 The builds column gives the builds each test runs on in ``make test``. Both
 means the large and the small build.
 
-================== ========== ================================================================
-Test               Builds     Checks
-================== ========== ================================================================
-``latency``        both       72 cycles on every event under random traffic on every channel,
-                              3% overflow codes and random stream backpressure
-``all_channels``   both       every channel in one cycle with codes in inverted, rising, equal
-                              and shuffled order, lanes sorted by fraction and then channel
-``edge_interval``  both       intervals of exactly 2 T_ref and just above T_ref, on and 1 fs
-                              below a bin edge, overflow traffic, traffic across the 48-bit
-                              counter wrap
-``extrapolate``    both       nominal-table error within each code's bin and the bin-spread
-                              bound, codes past both table edges and codes 0, 1 and 2,047
-``arming``         both       TRIG_EN cleared during a conversion and around its result,
-                              results of age 0, 57, 100 and 130, a second result while one
-                              waits, a long HOLDOFF under traffic, ERR_AGE and ERR_PEND
-``rebase``         both       15 offset, counter and combined rebases under traffic, a second
-                              REBASE refused while one is pending, active offset registers
-``reset``          both       four resets at random points under traffic and backpressure, ID
-                              read in cycle 0 with one wait state, CONFIG, traffic after reset
-``cal_accuracy``   large      M = 22 calibration of one channel per engine, 20,000 triggers,
-                              rms and peak error, NumPy recomputation of tables and errors
-``cal_model``      both       every channel at M = 16 with manual swap, each table, its edges,
-                              the histogram recovered from its words and V_ref against the
-                              model, read from the shadow bank and again after the swap
-``cal_swaps``      both       16 (small) or 24 (large) calibrated swaps under traffic on every
-                              channel, a SWAP swept from six cycles before to six after a
-                              lookup, a refused SWAP naming an unready channel, manual swap,
-                              restore of a stored table with its reference
-``cal_starve``     both       quiet channel aborted by the watchdog, STARVED and its
-                              interrupt, W1C, starved again at minimum holdoff under
-                              continuous triggers with no hit counted
-``cal_stuck``      small      one stuck code fails on saturation, a source locked to the clock
-                              fails the span, the failed table is written but never swapped
-``cal_holdoff``    both       trigger age 12, a collection completes at HOLDOFF = age + 80,
-                              and at age + 60 ``cal_arm_o`` never rises and the watchdog aborts
-``drift``          large      +2% and -2% ring drift after calibration without
-                              recalibration, gains against the model, rms error, codes outside
-                              the span, NumPy check of the errors
-``drift_ramp``     both       rings ramp by 0.2% during an M = 17 collection (M = 16 on the
-                              small build), V_ref within the range given by the delivered hits,
-                              accuracy after the swap
-``drift_manual``   large      table waits for a manual swap while the rings drift by 1%, the
-                              swap loads the gain against its own reference
-``drift_noref``    large      drifting rings without calibration give NO_REF, gain 1.0 and no
-                              drift fault or interrupt
-``drift_fault``    small      zero, swapped, both-zero and equal monitor counts, gain near 3
-                              without a fault, gain of 4 and V past 2^24 as faults, W1C
-``drift_swap_div`` small      SWAP placed at 16 delays after the monitor counts, some during
-                              the division, CH_GAIN equal to the gain of the previous or the
-                              current window against the new reference
-``restore_ref``    small      M = 22 table saved through the window, reset, restored with its
-                              reference on rings 2% slower, gain near 1.02, rms error
-``swap_guard``     both       SWAP refused for an unwritten bank after reset, during a scan,
-                              after a window write to a Ready shadow and for a failed table,
-                              then a passing table swaps
-``stream``         both       no drop with ready high, random backpressure from 60% down to
-                              2%, a sustained stall with ``tp_o`` running, DROP_EVENTS against
-                              the gap markers, drop interrupt, counter clear
-``stream_rebase``  large      offset, counter and combined rebase under traffic, rebase with
-                              the FIFO full and gap markers on both sides of its marker
-``regs``           both       reset values, access types, clamped fields, unmapped addresses,
-                              PSTRB, counter snapshot, accesses in the first cycles after reset
-                              and around INIT_DONE, HOLDOFF write timing, W1C against a set in
-                              the same cycle, counter saturation, CAL_STRAY and CAL_EXCESS,
-                              LUT window rules
-``reset_ports``    large      three resets in mid-collection with the stream full, ID read in
-                              the first cycle, stream port idle, register reset values, then
-                              calibration and stream again
-``load_good``      both       loaded tables the check passes (calibrated, shifted, flat and
-                              stepped outside the span, joins at their limits, sums past 2^24,
-                              one-word span, whole code range), end cycle of the check, swap
-                              and lookups under traffic
-``load_bad``       both       loaded tables the check refuses (inverted pair inside the span
-                              and at each end, each join off by one, k_lo above k_hi),
-                              LOAD_FAIL and its interrupt, refused SWAP, one command for two
-                              channels
-``load_meet``      both       window accesses and commands during a check of 2,048 words,
-                              scheduler held off a checking channel, reset during a check,
-                              SHADOW_LOADED before INIT_DONE
-``release_load``   both       second result in S + 57 of the first is taken, first and second
-                              ages 1, 17, 40 and 56 on every channel
-``release_early``  both       second result in S + 56 is dropped as pending, first ages 4 to
-                              11 on every channel, ERR_PEND
-``lut_clamp``      both       narrow table with the largest step, codes on both sides of the
-                              X = 0 and X = 2^26 - 1 clamps at a gain below 0.5 and at 1.0
-``rebase_defer``   both       REBASE placed against zero to NumCh cycles of consecutive events
-                              is applied in the first free cycle, for each rebase kind
-``rebase_full``    both       FIFO and output register filled to the specified depth, rebase
-                              with no free entry, one drop behind its marker, record order
-                              after the drain
-``window_rmw``     both       partly strobed LUT_DATA and EDGE writes read back, refused on
-                              the active bank, swapped in and looked up
-``window_lookup``  both       active-bank window reads with lookups from three cycles before
-                              to three after the request, wait states added only by a lookup
-                              of channel 0 in the request cycle, word and index read back
-``unit_hist``      unit       histogram engine with ``ctdc_cdf`` behind it, every 4-cycle
-                              pattern of two bins at both parities, 2^M stop with excess hits,
-                              saturation, watchdog aborts, span and total limits, reset in
-                              mid-collection, every bin and table word against the
-                              testbench's own model
-``unit_sort``      unit       sort network on 8 and 2 lanes against a behavioural sort with
-                              random, sparse, equal, inverted, full and narrow groups, latency
-================== ========== ================================================================
+==================== ========== ==================================================================
+Test                 Builds     Checks
+==================== ========== ==================================================================
+``latency``          both       72 cycles on every event under random traffic on every channel, 3%
+                                overflow codes and random stream backpressure
+``all_channels``     both       every channel in one cycle with codes in inverted, rising, equal
+                                and shuffled order, lanes sorted by fraction and then channel
+``edge_interval``    both       intervals of exactly 2 T_ref and just above T_ref, on and 1 fs
+                                below a bin edge, overflow traffic, traffic across the 48-bit
+                                counter wrap
+``extrapolate``      both       nominal-table error within each code's bin and the bin-spread
+                                bound, codes past both table edges and codes 0, 1 and 2,047
+``arming``           both       TRIG_EN cleared during a conversion and around its result, results
+                                of age 0, 57, 100 and 130, a second result while one waits, a long
+                                HOLDOFF under traffic, ERR_AGE and ERR_PEND
+``rebase``           both       15 offset, counter and combined rebases under traffic, a second
+                                REBASE refused while one is pending, active offset registers
+``reset``            both       four resets at random points under traffic and backpressure, ID
+                                read in cycle 0 with one wait state, CONFIG, traffic after reset
+``cal_accuracy``     large      M = 22 calibration of one channel per engine, 20,000 triggers, rms
+                                and peak error, NumPy recomputation of tables and errors
+``cal_model``        both       every channel at M = 16 with manual swap, each table, its edges,
+                                the histogram recovered from its words and V_ref against the
+                                model, read from the shadow bank and again after the swap
+``cal_swaps``        both       16 (small) or 24 (large) calibrated swaps under traffic on every
+                                channel, a SWAP swept from six cycles before to six after a
+                                lookup, a refused SWAP naming an unready channel, manual swap,
+                                restore of a stored table with its reference
+``cal_starve``       both       quiet channel aborted by the watchdog, STARVED and its interrupt,
+                                W1C, starved again at minimum holdoff under continuous triggers
+                                with no hit counted
+``cal_stuck``        small      one stuck code fails on saturation, a source locked to the clock
+                                fails the span, the failed table is written but never swapped
+``cal_holdoff``      both       trigger age 12, a collection completes at HOLDOFF = age + 80, and
+                                at age + 60 ``cal_arm_o`` never rises and the watchdog aborts
+``drift``            large      +2% and -2% ring drift after calibration without recalibration,
+                                gains against the model, rms error, codes outside the span, NumPy
+                                check of the errors
+``drift_ramp``       both       rings ramp by 0.2% during an M = 17 collection (M = 16 on the
+                                small build), V_ref within the range given by the delivered hits,
+                                accuracy after the swap
+``drift_manual``     large      table waits for a manual swap while the rings drift by 1%, the
+                                swap loads the gain against its own reference
+``drift_noref``      large      drifting rings without calibration give NO_REF, gain 1.0 and no
+                                drift fault or interrupt
+``drift_fault``      small      zero, swapped, both-zero and equal monitor counts, gain near 3
+                                without a fault, gain of 4 and V past 2^24 as faults, W1C
+``drift_swap_div``   small      SWAP placed at 16 delays after the monitor counts, some during the
+                                division, CH_GAIN equal to the gain of the previous or the current
+                                window against the new reference
+``restore_ref``      small      M = 22 table saved through the window, reset, restored with its
+                                reference on rings 2% slower, gain near 1.02, rms error
+``swap_guard``       both       SWAP refused for an unwritten bank after reset, during a scan,
+                                after a window write to a Ready shadow and for a failed table,
+                                then a passing table swaps
+``stream``           both       no drop with ready high, random backpressure from 60% down to 2%,
+                                a sustained stall with ``tp_o`` running, DROP_EVENTS against the
+                                gap markers, drop interrupt, counter clear
+``stream_rebase``    large      offset, counter and combined rebase under traffic, rebase with the
+                                FIFO full and gap markers on both sides of its marker
+``regs``             both       reset values, access types, clamped fields, unmapped addresses,
+                                PSTRB, counter snapshot, accesses in the first cycles after reset
+                                and around INIT_DONE, HOLDOFF write timing, W1C against a set in
+                                the same cycle, counter saturation, CAL_STRAY and CAL_EXCESS, LUT
+                                window rules
+``apb_reset_meet``   both       an ID read or HOLDOFF write with its setup phase sampled in reset,
+                                and a write whose access phase meets a reset, each answered in
+                                cycle 2 after reset without PSLVERR and taking effect
+``reset_ports``      large      three resets in mid-collection with the stream full, ID read in
+                                the first cycle, stream port idle, register reset values, then
+                                calibration and stream again
+``load_good``        both       loaded tables the check passes (calibrated, shifted, flat and
+                                stepped outside the span, joins at their limits, sums past 2^24,
+                                one-word span, whole code range), end cycle of the check, swap and
+                                lookups under traffic
+``load_bad``         both       loaded tables the check refuses (inverted pair inside the span and
+                                at each end, each join off by one, k_lo above k_hi), LOAD_FAIL and
+                                its interrupt, refused SWAP, one command for two channels
+``load_meet``        both       window accesses and commands during a check of 2,048 words,
+                                scheduler held off a checking channel, reset during a check,
+                                SHADOW_LOADED before INIT_DONE
+``load_after_abort`` both       watchdog abort of the last channel leaves shadow V_ref 0, a table
+                                restored without EDGE_VREF is Ready as soon as its check passes,
+                                swaps in with gain 1.0 and NO_REF, and its events carry the new
+                                version
+``release_load``     both       second result in S + 57 of the first is taken, first and second
+                                ages 1, 17, 40 and 56 on every channel
+``release_early``    both       second result in S + 56 is dropped as pending, first ages 4 to 11
+                                on every channel, ERR_PEND
+``lut_clamp``        both       narrow table with the largest step, codes on both sides of the X =
+                                0 and X = 2^26 - 1 clamps at a gain below 0.5 and at 1.0
+``rebase_defer``     both       REBASE placed against zero to NumCh cycles of consecutive events
+                                is applied in the first free cycle, for each rebase kind
+``rebase_full``      both       FIFO and output register filled to the specified depth, rebase
+                                with no free entry, one drop behind its marker, record order after
+                                the drain
+``window_rmw``       both       partly strobed LUT_DATA and EDGE writes read back, refused on the
+                                active bank, swapped in and looked up
+``window_lookup``    both       active-bank window reads with lookups from three cycles before to
+                                three after the request, wait states added only by a lookup of
+                                channel 0 in the request cycle, word and index read back
+``unit_hist``        unit       histogram engine with ``ctdc_cdf`` behind it, every 4-cycle
+                                pattern of two bins at both parities, 2^M stop with excess hits,
+                                saturation, watchdog aborts, span and total limits, reset in
+                                mid-collection, every bin and table word against the testbench's
+                                own model
+``unit_sort``        unit       sort network on 8 and 2 lanes against a behavioural sort with
+                                random, sparse, equal, inverted, full and narrow groups, latency
+==================== ========== ==================================================================
 
 Run lists
 ---------
@@ -176,7 +182,7 @@ List                            Target             Runs
 =============================== ================== ==========================================
 ``dv/tests/regress.list``       ``make test``      17 runs, the trigger-path tests on both
                                                    builds and the unit testbenches
-``dv/tests/regress_b.list``     ``make test``      46 runs, calibration, drift, stream,
+``dv/tests/regress_b.list``     ``make test``      50 runs, calibration, drift, stream,
                                                    register, table-load and corner tests
 ``dv/tests/regress_long.list``  ``make test-long`` ``cal_accuracy`` and ``drift`` on all
                                                    eight channels, 1,000 calibrated swaps
@@ -223,7 +229,9 @@ survivor, the reason it is waived. Later draws only add rows.
 
 ``make mutants`` copies ``rtl/``, ``dv/``, ``scripts/`` and ``formal/`` into
 ``build/mutants/<id>``, applies the row to the copy and runs its test line
-through ``scripts/regress.sh`` with a limit of 900 s. A row is
+through ``scripts/regress.sh`` with a limit of 900 s. The C++ model of a mutant
+is built without optimization (``CXX_OPT=-O0``), because the build takes
+longer than the short run. A row is
 killed when that run fails. The run fails when a row survives without a
 waiver, no longer builds, times out or has lost its line, and when more than
 two rows are waived. The two waived rows, M07 and M25, are proved equivalent by
