@@ -10,7 +10,10 @@ assertions. Yosys reads the RTL with ``read_slang``, which defines
 ``SYNTHESIS``, so the units' own concurrent assertions are left out of the
 proofs. Each property also has a concurrent assertion that runs in Verilator
 with the regression, either in the unit or in a checker that
-``formal/ctdc_checks.sv`` binds into it.
+``formal/ctdc_checks.sv`` binds into it. The ingress, trigger path and merge
+stream proofs instantiate those same checkers, whose ``CTDC_CHECK`` macro gives
+an immediate assertion when ``SYNTHESIS`` is defined and a concurrent one
+otherwise, so the proof and the simulation check one text.
 
 ``make formal`` runs ``scripts/formal.sh``, which runs every ``.sby`` file in
 ``formal/`` and then the mutant equivalence checks in ``formal/eqy/``, with
@@ -27,9 +30,9 @@ which is also the depth of the base case from reset. The two product proofs
 have no state and are combinational checks at depth 1.
 
 Most harnesses state their properties on the unit's ports. Three read internal
-signals as well: the FIFO harness picks records from the unit's write list and
+signals as well. The FIFO harness picks records from the unit's write list and
 write count, the fill harness reads the fill address, the fill word and the
-bank 0 edges of ``ctdc_lut``, and the merge stream harness reads the records
+bank 0 edges of ``ctdc_lut``, and the merge stream checker reads the records
 written into the stream FIFO, the pending gap markers and the rebase state of
 ``ctdc_merge``. Each harness adds induction support, assertions that tie its
 own state to the unit's registers (for example the hit count of the probe bin
@@ -68,9 +71,9 @@ proof runs ``ctdc_lut`` with one channel.
 Proofs
 ------
 
-========================== ================================================== ===== ========================================
+========================== ================================================== ===== ==================================================
 Proof                      Properties                                         Depth Simulation assertions
-========================== ================================================== ===== ========================================
+========================== ================================================== ===== ==================================================
 ``ctdc_hist``              hits counted equal 2^M at done without sat         4     ``TotalAtDone``, ``ScanTotalNormal``
 \                          hits counted since start never exceed 2^M          4     ``HitsBounded``
 \                          scan readout of any bin equals its accepted hits   4     ``BinCount_A``
@@ -87,12 +90,15 @@ Proof                      Properties                                         De
 \                          ... and L_lo <= L[k_lo] + w, L[k_hi] <= L_hi + w   3     ``CheckPassMeansValid_A``
 ``ctdc_lut_product_zero``  product of distance 0 is 0                         1     none
 ``ctdc_lut_product_step``  product of distance d + 1 is one step more         1     none
-``ctdc_ingress``           accepted trigger released once, in S + 57          4     ``ReleaseOnce_A``, ``ReleaseOnTime_A``, ``OneRelease_A``
+``ctdc_ingress``           accepted trigger released once, in S + 57, and no  4     ``ReleaseOnce_A``, ``ReleaseOnTime_A``,
+                           release without one                                      ``OneRelease_A``, ``LookupAtRelease_A``
 \                          released request carries the trigger's code and    4     ``ReleaseData_A``
                            flag
-\                          no release without an accepted trigger             4     ``ReleaseOnce_A``, ``LookupAtRelease_A``
-\                          age and pending errors exactly when refused        4     ``OneOutcome_A``, ``PendRefused_A``
-\                          ``trig_seen_o`` on every trigger result            4     none
+\                          age error exactly for a trigger result out of the  4     ``AgeRefused_A``, ``OneOutcome_A``
+                           age window
+\                          pending error exactly for a result that meets a    4     ``PendRefused_A``
+                           waiting one
+\                          ``trig_seen_o`` exactly on a trigger result        4     ``SeenIsTrigger_A``
 \                          tag steps by one                                   4     ``TagStep_A``
 ``ctdc_path``              accepted trigger on ``tp_o`` once, in S + 72, no   4     ``OutputOnce_A``, ``OutputChannel_A``
                            other lane valid
@@ -122,11 +128,13 @@ Proof                      Properties                                         De
 \                          trigger arm rise after a forced fall waits 64      6     ``a_forced_fall_gap``, ``TrigRiseGap_A``
 \                          cal arm rise after 64 low or a result fall         6     ``CalRiseGap_A``, ``a_forced_fall_cal_gap``
 \                          cal arm only while collecting, with margin         6     ``a_cal_only_collecting``, ``a_cal_margin``
-========================== ================================================== ===== ========================================
+========================== ================================================== ===== ==================================================
 
 
 The ``ctdc_path`` proof instantiates the ingress harness, so it also carries
-every assertion of the ingress proof.
+every assertion of the ingress proof. The merge stream proof also proves the
+support assertions of its checker (``EpochWithMarker_A``,
+``RebasePendingWait_A``, ``MarkSlotEmpty_A``, ``PostWithRebase_A``).
 
 Simulation checkers
 -------------------
@@ -136,41 +144,54 @@ the checkers below. ``formal/ctdc_checks.sv`` defines them and binds each one
 into its unit (the trigger path checker into ``ctdc_top``). The file is in the
 top-level testbench's file list, so the checkers run in every top-level run of
 ``make test``. The bindings are left out when ``SYNTHESIS`` is defined, and the
-unit testbenches do not include the file.
+unit testbenches do not include the file. A checker marked shared is the one
+its proof instantiates. The others have a twin in their harness that states
+the same property as an immediate assertion.
 
-=========================== ==================== =============================================== =====================
-Checker                     Bound into           Assertions                                      Proof
-=========================== ==================== =============================================== =====================
-``ctdc_path_checks``        ``ctdc_top``         ``OutputOnce_A``, ``OutputChannel_A``,          ``ctdc_path``
+=========================== ==================== ============================================== ========================
+Checker                     Bound into           Assertions                                     Proof
+=========================== ==================== ============================================== ========================
+``ctdc_path_checks``        ``ctdc_top``         ``OutputOnce_A``, ``OutputChannel_A``,         ``ctdc_path`` (shared)
                                                  ``OutputPayload_A``
-``ctdc_lut_order_checks``   ``ctdc_lut_channel`` ``IntervalOrder_A``                             ``ctdc_lut_order``
-``ctdc_lut_fill_checks``    ``ctdc_lut``         ``FillOrder_A``, ``FillEdges_A``                ``ctdc_lut_fill``
-``ctdc_lut_check_checks``   ``ctdc_lut_check``   ``CheckPassMeansValid_A``                       ``ctdc_lut_check``
-``ctdc_arm_checks``         ``ctdc_arm``         ``HoldoffFromStop_A``, ``CalRiseGap_A``,        ``ctdc_arm``
+``ctdc_ingress_checks``     ``ctdc_ingress``     ``ReleaseOnce_A``, ``ReleaseData_A``,          ``ctdc_ingress``,
+                                                 ``AgeRefused_A``, ``PendRefused_A``,           ``ctdc_path`` (shared)
+                                                 ``SeenIsTrigger_A``
+``ctdc_merge_stream_check`` ``ctdc_merge``       ``DropsLogged_A``, ``DropsNotOverLogged_A``,   ``ctdc_merge_stream``
+                                                 ``GapNotEmpty_A``, ``PendingNotEmpty_A``,      (shared)
+                                                 ``GroupInBase_A`` and support,
+                                                 ``StreamWriteOrder_A`` and its support
+                                                 (unproved)
+``ctdc_lut_order_checks``   ``ctdc_lut_channel`` ``IntervalOrder_A``                            ``ctdc_lut_order``
+``ctdc_lut_fill_checks``    ``ctdc_lut``         ``FillOrder_A``, ``FillEdges_A``               ``ctdc_lut_fill``
+``ctdc_lut_check_checks``   ``ctdc_lut_check``   ``CheckPassMeansValid_A``                      ``ctdc_lut_check``
+``ctdc_arm_checks``         ``ctdc_arm``         ``HoldoffFromStop_A``, ``CalRiseGap_A``,       ``ctdc_arm``
                                                  ``TrigRiseGap_A``
-``ctdc_ingress_checks``     ``ctdc_ingress``     ``ReleaseOnce_A``, ``ReleaseData_A``,           ``ctdc_ingress``
-                                                 ``PendRefused_A``
-``ctdc_sort_checks``        ``ctdc_sort``        ``LaneKept_A``                                  ``ctdc_sort_2``, ``_4``
-``ctdc_stream_fifo_checks`` ``ctdc_stream_fifo`` ``RecordOrder_A``                               ``ctdc_stream_fifo``
-``ctdc_hist_checks``        ``ctdc_hist``        ``BinCount_A``                                  ``ctdc_hist``
-``ctdc_cdf_checks``         ``ctdc_cdf``         ``TableAddrOrder_A``                            ``ctdc_cdf``
-=========================== ==================== =============================================== =====================
+``ctdc_sort_checks``        ``ctdc_sort``        ``LaneKept_A``                                 ``ctdc_sort_2``, ``_4``
+``ctdc_stream_fifo_checks`` ``ctdc_stream_fifo`` ``RecordOrder_A``                              ``ctdc_stream_fifo``
+``ctdc_hist_checks``        ``ctdc_hist``        ``BinCount_A``                                 ``ctdc_hist``
+``ctdc_cdf_checks``         ``ctdc_cdf``         ``TableAddrOrder_A``                           ``ctdc_cdf``
+=========================== ==================== ============================================== ========================
 
-The holdoff reference model (``ctdc_holdoff_model``) is defined once in
-``ctdc_checks.sv`` and used both by the arm checker and by the arm proof, so
-that proof reads ``ctdc_checks.sv`` as well. The stream FIFO checker reads the
-unit's write list and write count, and the fill checker the fill address and
-word of ``ctdc_lut``, so they must follow a rename of those signals.
+Two models in ``ctdc_checks.sv`` serve both sides. The holdoff reference
+(``ctdc_holdoff_model``) is used by the arm checker and by the arm proof, and
+the lane expectation (``ctdc_lane_expect``) by the trigger path checker and by
+the induction support of the trigger path proof, which applies it to every sort
+level and pad stage. The arm, ingress, trigger path and merge stream proofs
+read ``ctdc_checks.sv`` for these.
+
+Some checkers read internal signals, so they must follow a rename of them. The
+stream FIFO checker reads the unit's write list and write count, the fill
+checker the fill address and word of ``ctdc_lut``, and the merge stream checker
+the rebase state, time base and offset of ``ctdc_merge`` and the write list,
+write count and pending markers of its stream FIFO.
 
 ``OutputOnce_A`` counts the lanes of each channel on ``tp_o`` against the
 releases 15 cycles earlier, and ``OutputPayload_A`` compares flag and version.
 ``IntervalOrder_A`` compares each lookup of a channel with the one before it of
 the same table version. ``CheckPassMeansValid_A`` recomputes the conditions
-from the words a check of a loaded table reads.
-
-The merge stream checker (``ctdc_merge_stream_check``) is defined in
-``formal/ctdc_merge_stream_formal.sv`` and is not bound in the testbench, so
-its assertions run in the proof only.
+from the words a check of a loaded table reads. In simulation the merge stream
+checker is bound with ``CheckOrder`` set, so ``StreamWriteOrder_A`` and its
+support assertions run in every top-level run, although no proof covers them.
 
 Assumptions
 -----------
@@ -248,7 +269,8 @@ Coverage of the invariants
   offset subtraction gives every group one base, counted from the last base
   load, and every dropped event is counted in exactly one gap marker. The
   time order of the records written between rebase markers is left to
-  simulation, where ``StreamOrdered_A`` checks it on the stream.
+  simulation, where ``StreamWriteOrder_A`` checks it on the records written
+  and ``StreamOrdered_A`` on the stream.
 
 Not covered by proofs:
 
@@ -258,10 +280,11 @@ Not covered by proofs:
   its k-induction at k = 2 and 3 did not finish within 2 to 10 minutes with
   yices, bitwuzla or boolector, nor did abc pdr, so those assertions are
   unproved and ``make formal`` runs the proof with ``CheckOrder`` clear. The
-  proof covers the parts the order rests on: every group on ``tp_o`` is in
+  proof covers the parts the order rests on. Every group on ``tp_o`` is in
   time order and exactly one base step after the one before it, counted from
-  the last base load. ``StreamOrdered_A`` checks the output order in
-  simulation.
+  the last base load. In simulation ``StreamWriteOrder_A`` runs with the
+  bound checker, and ``StreamOrdered_A`` checks the order of the stream
+  output.
 * Gap accounting and group order are proved on the records written into the
   FIFO, not on AXI4-Stream beats. ``ctdc_stream_fifo`` proves that the
   records leave in write order, each once, and the two proofs are not joined.
