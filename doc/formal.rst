@@ -8,9 +8,9 @@ instantiates real RTL, drives its inputs freely within the contract of the
 units, keeps a little state of its own and states the properties as immediate
 assertions. Yosys reads the RTL with ``read_slang``, which defines
 ``SYNTHESIS``, so the units' own concurrent assertions are left out of the
-proofs. Each property also has a concurrent assertion that runs in Verilator
-with the regression, either in the unit or in a checker that
-``formal/ctdc_checks.sv`` binds into it. The ingress, trigger path and merge
+proofs. Nearly every property also has a concurrent assertion that runs in
+Verilator with the regression, either in the unit or in a checker that
+``formal/ctdc_checks.sv`` binds into it, and the table below names it. The ingress, trigger path and merge
 stream proofs instantiate those same checkers, whose ``CTDC_CHECK`` macro gives
 an immediate assertion when ``SYNTHESIS`` is defined and a concurrent one
 otherwise, so the proof and the simulation check one text.
@@ -34,7 +34,7 @@ signals as well. The FIFO harness picks records from the unit's write list and
 write count, the fill harness reads the fill address, the fill word and the
 bank 0 edges of ``ctdc_lut``, and the merge stream checker reads the records
 written into the stream FIFO, the pending gap markers and the rebase state of
-``ctdc_merge``. Each harness adds induction support, assertions that tie its
+``ctdc_merge``. Most harnesses add induction support, assertions that tie their
 own state to the unit's registers (for example the hit count of the probe bin
 to the two RAM words and the three pipeline stages). These are proved like the
 properties, and a unit change that breaks one fails the proof.
@@ -177,7 +177,7 @@ Two models in ``ctdc_checks.sv`` serve both sides. The holdoff reference
 the lane expectation (``ctdc_lane_expect``) by the trigger path checker and by
 the induction support of the trigger path proof, which applies it to every sort
 level and pad stage. The arm, ingress, trigger path and merge stream proofs
-read ``ctdc_checks.sv`` for these.
+read ``ctdc_checks.sv`` for these models and the shared checkers.
 
 Some checkers read internal signals, so they must follow a rename of them. The
 stream FIFO checker reads the unit's write list and write count, the fill
