@@ -212,10 +212,10 @@ arms never taken and every cover point never hit. The run fails when lines or
 branches are below 90%, when any cover point is missed, when a passing run left
 no data, or when the data cannot be merged, parsed or judged (a line that does
 not parse, or no line, branch or cover points at all). Exclusions are listed
-with their reasons in ``dv/coverage_waivers.txt`` and cover logic that feeds
-only assertions, functions evaluated at elaboration, and default arms that no
-state encoding reaches. A waiver that matches nothing fails the run. Cover
-points take no waiver.
+with their reasons in ``dv/coverage_waivers.txt``. They take out logic that
+feeds only assertions, functions evaluated at elaboration, and default arms
+that no state encoding reaches. A waiver that matches nothing fails the run.
+Cover points take no waiver.
 
 Mutants
 -------
@@ -223,21 +223,21 @@ Mutants
 The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in
 control logic and 15 in data logic, four or five in each of the seven units.
 The lines were drawn by ``make mutants-draw`` with ``shuf`` from a fixed random
-source, and each fault was taken from a fixed list of operators. Each row gives the file, line,
-old text, new text, the run-list line of the test that catches it and, for a
-survivor, the reason it is waived. Later draws only add rows.
+source, and each fault was taken from a fixed list of operators. Each row gives
+the file, line, old text, new text, the run-list line of the test that catches
+it and, for a survivor, the reason it is waived. Later draws only add rows.
 
 ``make mutants`` copies ``rtl/``, ``dv/``, ``scripts/`` and ``formal/`` into
 ``build/mutants/<id>``, applies the row to the copy and runs its test line
 through ``scripts/regress.sh`` with a limit of 900 s. The C++ model of a mutant
-is built without optimization (``CXX_OPT=-O0``), because the build takes
-longer than the short run. A row is
-killed when that run fails. The run fails when a row survives without a
-waiver, no longer builds, times out or has lost its line, and when more than
-two rows are waived. The two waived rows, M07 and M25, are proved equivalent by
-eqy in ``make formal`` (Crescent-TDC formal proofs, Equivalent mutants).
-``scripts/mutants.py follow --since REV`` moves rows whose lines have moved,
-and ``scripts/mutants.py check`` only lints each mutant on both builds.
+is built without optimization (``CXX_OPT=-O0``), because the build takes longer
+than the short run. A row is killed when that run fails. The run fails when a
+row survives without a waiver, no longer builds, times out or has lost its
+line, and when more than two rows are waived. The two waived rows, M07 and M25,
+are proved equivalent by eqy in ``make formal`` (Crescent-TDC formal proofs,
+Equivalent mutants). ``scripts/mutants.py follow --since REV`` moves rows whose
+lines have moved, and ``scripts/mutants.py check`` only lints each mutant on
+both builds.
 
 Gate-level check
 ----------------
@@ -281,6 +281,7 @@ Target                  What it runs
 ``make test-long``      ``regress_long.list``
 ``make formal``         every proof in ``formal/`` and the eqy checks (``scripts/formal.sh``)
 ``make mutants``        the mutant table
+``make mutants-draw``   a draw of new rows for the mutant table, up to 30
 ``make gate``           the gate-level check of the small build
 ``make ci``             ``lint``, ``elab``, ``test`` with coverage, ``formal`` and ``mutants``
 ======================= ======================================================================
