@@ -342,4 +342,27 @@ M25 rtl/ctdc_regs.sv    default of ``sel_active`` 1               sat
 Results
 -------
 
-``make formal`` prints the status and time of each proof and check.
+We ran ``make formal`` once on the release tree, on the shared and loaded
+machine. All 14 proofs and both equivalence checks passed in
+130 s, as printed below.
+
+========================= ====== =====
+Proof or check            Status Time
+========================= ====== =====
+``ctdc_arm``              PASS   1 s
+``ctdc_cdf``              PASS   2 s
+``ctdc_hist``             PASS   6 s
+``ctdc_ingress``          PASS   1 s
+``ctdc_lut_check``        PASS   1 s
+``ctdc_lut_fill``         PASS   2 s
+``ctdc_lut_order``        PASS   13 s
+``ctdc_lut_product_step`` PASS   1 s
+``ctdc_lut_product_zero`` PASS   1 s
+``ctdc_merge_stream``     PASS   9 s
+``ctdc_path``             PASS   3 s
+``ctdc_sort_2``           PASS   1 s
+``ctdc_sort_4``           PASS   6 s
+``ctdc_stream_fifo``      PASS   16 s
+eqy M07                   PASS   28 s
+eqy M25                   PASS   39 s
+========================= ====== =====
