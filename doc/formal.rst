@@ -343,8 +343,8 @@ Results
 -------
 
 We ran ``make formal`` once on the release tree, on the shared and loaded
-machine. All 14 proofs and both equivalence checks passed in
-130 s, as printed below.
+machine. All 14 proofs and both equivalence checks passed in 130 s, as printed
+below.
 
 ========================= ====== =====
 Proof or check            Status Time
