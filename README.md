@@ -25,6 +25,19 @@ APB4 registers.
  APB4 ------> seq: registers, arming state machines, calibration scheduler, interrupts ---> arms, irq_o
 ```
 
+## Release 1.0
+
+This is release 1.0 of Crescent-TDC, and the ID register reads 0x43540100
+(block code "CT", version 1.0). Every feature of the requirements is built,
+and the known-issues list holds no data corruption, hang or missing feature.
+The RTL, constraints and flow settings of the release are those of the tree
+every figure below was measured on. The tools were Verilator 5.052, slang 11.0,
+Yosys 0.69 with its slang front end, SymbiYosys 0.68 with eqy and the yices,
+bitwuzla, boolector and abc engines, Icarus Verilog 13.0, Python 3 with NumPy,
+and OpenROAD 26Q2 with the OpenROAD flow scripts and their ASAP7 platform,
+whose fakeram7_2048x39 SRAM and fakeregfile_64x64 register-file models stand
+in for the memories.
+
 ## Features
 
 - Eight channels with two calibration engines (large build) or two channels
@@ -90,67 +103,77 @@ and need `FLOW_HOME` (the OpenROAD flow scripts) where they use the flow.
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test |
 | `make test-long` | the long tier in `dv/tests/regress_long.list` |
 | `make synth BUILD_SIZE=large` | synthesis for ASAP7 and timing at 450 MHz at the slow corner, before placement (`small` for the small build) |
-| `make pnr UNIT=ctdc_drift` | layout of one unit at the small-build parameters, ended by the report check `syn/check.py` |
+| `make pnr` | layout of the seven units one by one at the small-build parameters (`UNIT=ctdc_drift` for one), each ended by the report check `syn/check.py` |
 | `make gate` | the small build's synthesized netlist in Icarus from an unknown state |
 
 ## Measured results
 
 Each figure names the target that measured it and the build it came from.
-The simulation figures come from the fixed seeds of the run lists.
+The simulation figures come from the fixed seeds of the run lists. Every
+figure was measured on the release's RTL, constraints and flow settings.
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Accuracy after M = 22 calibration, 20,000 triggers | rms <= 1.6 ps, peak <= 5 ps | all eight channels: rms 1.35 ps, peak 3.99 ps over 20,008 events, NumPy check agrees (per channel below), on a tree from before the register-block and ingress changes | `make test-long` (`cal_accuracy large 31`), large build |
-| Accuracy after +2% / -2% ring drift, no recalibration | rms <= 2.0 ps | all eight channels: rms 1.40 ps / 1.47 ps over 20,008 events each, worst channel 1.53 ps / 1.88 ps, on the same earlier tree | `make test-long` (`drift large 32`), large build |
-| Latency | exactly 72 cycles on every event | 72 on every checked event of every run | `make test`, both builds |
-| Swaps under traffic | 1,000, nothing lost, duplicated or half-written | 1,000 calibrated swaps, 155,039 events checked against the table of their version, 78 M cycles, run before the FIFO and register-block changes | `make test-long` (`cal_swaps small 40`), small build |
-| Histogram rate | one hit per cycle | 2^22 hits collected in 4,200,826 cycles including the drain and scan | `make test` (`cal_accuracy`, `unit_hist`) |
-| Clock, before placement | 450 MHz at the slow ASAP7 corner | worst setup slack +288 ps (register to register +420 ps), large build; +331 ps (+528 ps), small build | `make synth` |
-| Clock, after layout | 450 MHz, WC and BC | see the layout table below | `make pnr` |
-| Size | | large build 151,187 cells, 90,724 um2, 20 SRAM and 18 register-file macros; small build 48,972 cells, 28,038 um2, 12 macros | `make synth` |
+| Accuracy after M = 22 calibration, 20,000 triggers | rms <= 1.6 ps, peak <= 5 ps | all eight channels: rms 1.35 ps, peak 4.00 ps over 20,008 events, NumPy check agrees (per channel below) | `make test-long` (`cal_accuracy large 31`), large build |
+| Accuracy after +2% / -2% ring drift, no recalibration | rms <= 2.0 ps | all eight channels: rms 1.40 ps / 1.49 ps over 20,008 events each, worst channel 1.49 ps / 1.86 ps | `make test-long` (`drift large 32`), large build |
+| Latency | exactly 72 cycles on every event | 72 on every checked event of every run | `make test` and `make test-long`, both builds |
+| Swaps under traffic | 1,000, nothing lost, duplicated or half-written | 1,000 calibrated swaps, 155,039 events checked against the table of their version, 78.1 M cycles | `make test-long` (`cal_swaps small 40`), small build |
+| Histogram rate | one hit per cycle | 2^22 hits collected in 4,200,855 cycles including the drain and scan | `make test` (`cal_accuracy`, `unit_hist`) |
+| Clock, before placement | 450 MHz at the slow ASAP7 corner | worst setup slack +279 ps (register to register +279 ps), large build; +300 ps (+556 ps), small build | `make synth` |
+| Clock, after layout | 450 MHz, WC and BC | every unit passes at both corners (layout table below) | `make pnr` |
+| Size | | large build 150,406 cells, 90,665 um2, 20 SRAM and 18 register-file macros; small build 48,267 cells, 27,975 um2, 12 macros | `make synth` |
 | Gate level | known control outputs from X, one top-level test | every control output known for 5,376 cycles after reset; 76 events exactly 72 cycles after capture with the specified timestamps and stream records | `make gate`, small build |
-| Formal proofs | | 14 SymbiYosys proofs by k-induction and 2 eqy equivalence checks pass in 96 s; the time order of the stream through the whole merge is not proved (see the known issues) | `make formal` |
-| Coverage | 90% of lines and branches, every cover point | 95.3% of lines, 98.6% of branches, 55 of 55 cover points, over 63 passing runs, every exclusion with its reason in `dv/coverage_waivers.txt` | `make ci` (`make coverage`) |
+| Formal proofs | | 14 SymbiYosys proofs by k-induction (yices) and 2 eqy equivalence checks pass in 133 s; the time order of the stream through the whole merge is not proved, and is checked in every top-level run instead (see the known issues) | `make formal` |
+| Coverage | 90% of lines and branches, every cover point | 95.3% of lines, 98.6% of branches, 55 of 55 cover points, over 67 of 67 passing runs, every exclusion with its reason in `dv/coverage_waivers.txt` | `make ci` (`make coverage`) |
 | Mutants | 30, at most two waived | 28 killed, 2 waived (M07 and M25, each proved equivalent by eqy in `make formal`) | `make mutants` |
-| CI time | about 30 minutes | 38.6 minutes on eight cores with a layout running beside it, past the aim | `bash .ci/run` |
+| CI time | about 30 minutes | 25.0 minutes on eight cores, with unit layouts running beside it | `bash .ci/run` |
 
 Per-channel errors of the eight-channel runs, in ps:
 
 | Channel | 0 | 1 | 2 | 3 | 4 | 5 | 6 | 7 |
 |---|---|---|---|---|---|---|---|---|
-| M = 22, rms | 1.29 | 1.32 | 1.32 | 1.41 | 1.31 | 1.34 | 1.48 | 1.32 |
-| M = 22, peak | 3.28 | 3.43 | 3.40 | 3.99 | 3.23 | 3.44 | 3.83 | 3.40 |
-| +2% drift, rms | 1.37 | 1.32 | 1.39 | 1.36 | 1.48 | 1.31 | 1.53 | 1.44 |
-| -2% drift, rms | 1.88 | 1.54 | 1.41 | 1.30 | 1.30 | 1.31 | 1.43 | 1.52 |
+| M = 22, rms | 1.32 | 1.30 | 1.37 | 1.44 | 1.29 | 1.33 | 1.43 | 1.32 |
+| M = 22, peak | 3.54 | 3.22 | 4.00 | 3.92 | 3.24 | 3.46 | 3.94 | 3.61 |
+| +2% drift, rms | 1.39 | 1.36 | 1.40 | 1.37 | 1.45 | 1.30 | 1.49 | 1.46 |
+| -2% drift, rms | 1.86 | 1.71 | 1.41 | 1.33 | 1.31 | 1.32 | 1.41 | 1.52 |
 
 The drift target has no peak figure. The largest single error under drift is
-8.3 ps at +2% and 11.4 ps at -2%, on codes outside the calibrated span.
+8.4 ps at +2% and 10.9 ps at -2%, on codes outside the calibrated span (401
+and 772 of the 20,008 events).
+
+The top-level tests were also run on 313 fresh seeds (161 large, 152 small,
+the long-tier tests among them) with no failure, on the tree before the two
+fixes of the release audit (see the design review). Those runs are not part of
+any make target.
 
 ### Layout
 
-The large build (151,187 cells) and the small build (48,972 cells) are both
+The large build (150,406 cells) and the small build (48,267 cells) are both
 past the size the flow lays out whole on this machine, so the units are laid
 out one by one at the small-build parameters from the one `syn/config.mk` and
 `syn/constraint.sdc`. A unit's ports get 20% of the cycle outside, because
-the far side of each port is a register of a neighbouring unit. Each passing
-unit has every net routed, no detailed-router DRC violation and no negative
-setup or hold slack at the WC and BC corners at 450 MHz.
+the far side of each port is a register of a neighbouring unit. Input delays
+are taken from the propagated clock at one of the unit's own flops, since in
+the whole design one balanced tree clocks the neighbour too, and the earliest
+input change is a fast-corner clock-to-Q of 35 ps. The hold uncertainty is
+20 ps against 50 ps for setup, because hold compares launch and capture on
+the same edge. `make pnr` lays out all seven units, and each passes with every
+net routed, no detailed-router DRC violation and no negative setup or hold
+slack at the WC and BC corners at 450 MHz.
 
-| Unit | Cells | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Result |
+| Unit | Standard cells, taps included | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Result |
 |---|---|---|---|---|
-| ctdc_ingress | 1,569 | +988 / +1,172 | +24.7 / +5.8 | pass |
-| ctdc_hist (2 SRAM) | 6,823 | +1,077 / +1,456 | +42.6 / +4.4 | pass |
-| ctdc_cdf | 3,836 | +1,001 / +1,398 | +15.4 / +6.7 | pass |
-| ctdc_drift | 18,062 | +306 / +1,082 | +47.9 / +7.0 | pass |
-| ctdc_seq | 7,946 | +567 / +1,326 | +18.7 / +4.5 | pass |
-| ctdc_merge (6 register files) | 15,952 | +670 / +1,221 | +41.7 / -10.9 | fails hold at BC, second attempt |
-| ctdc_lut (4 SRAM) | | | -334 at clock-tree synthesis | stopped in hold repair, one attempt |
+| ctdc_ingress | 1,383 | +909 / +1,115 | +22.3 / +16.2 | pass |
+| ctdc_hist (2 SRAM) | 6,224 | +969 / +1,381 | +15.3 / +12.5 | pass |
+| ctdc_cdf | 3,352 | +852 / +1,322 | +13.5 / +12.0 | pass |
+| ctdc_lut (4 SRAM) | 19,069 | +721 / +1,067 | +35.6 / +8.1 | pass |
+| ctdc_drift | 16,547 | +254 / +1,047 | +19.1 / +14.7 | pass |
+| ctdc_merge (6 register files) | 13,999 | +676 / +1,225 | +31.1 / +0.5 | pass |
+| ctdc_seq | 6,984 | +640 / +1,273 | +12.3 / +11.7 | pass |
 
-ctdc_ingress passed on its third run, resumed from clock-tree synthesis with
-the final repair margins. ctdc_merge routed with no DRC violation on its second
-run (hold margin 0 ps after the first run ran out of repair buffers) but misses
-hold at the BC corner by 10.9 ps. ctdc_lut stopped in clock-tree hold repair,
-because its unit input budget of 150 ps is shorter than its own clock tree.
+Each unit took 5 to 42 minutes on three or four cores. The detailed router
+needs about 13 GB for ctdc_lut, whose SRAMs make a large core, so two such
+runs do not fit beside each other on this machine.
 
 Simulation runs at about 20,000 to 40,000 cycles a second for the large build
 and 70,000 to 150,000 for the small one.
@@ -158,4 +181,6 @@ and 70,000 to 150,000 for the small one.
 ## Known issues
 
 Known issues, missed targets and features not yet built are listed, each with
-its reason, in `dv/tests/known_issues.list`.
+its reason, in `dv/tests/known_issues.list`. The release has one: the time
+order of the stream records through the whole merge is checked in every
+top-level run but not proved.
