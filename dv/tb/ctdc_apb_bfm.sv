@@ -81,48 +81,10 @@ module ctdc_apb_bfm
     end
   end
 
-  task automatic xfer(input bit is_write, input logic [ApbAddrW-1:0] addr,
-                      input logic [ApbDataW-1:0] wdata, input logic [ApbDataW/8-1:0] strb,
-                      output logic [ApbDataW-1:0] rdata, output bit err);
-    int unsigned waits;
-    active = 1'b1;
-    @(negedge clk_i);
-    psel_o = 1'b1;
-    penable_o = 1'b0;
-    pwrite_o = is_write;
-    paddr_o = addr;
-    pwdata_o = is_write ? wdata : ApbDataW'($urandom);
-    pstrb_o = is_write ? strb : '0;
-    pprot_o = 3'($urandom);
-    last_setup_cycle = cycle_i;
-    @(negedge clk_i);
-    penable_o = 1'b1;
-    waits = 0;
-    forever begin
-      @(posedge clk_i);
-      if (pready_i === 1'b1) break;
-      waits++;
-      if (waits > max_wait) begin
-        fail($sformatf("no PREADY after %0d wait states at 0x%03h", waits, addr));
-        break;
-      end
-    end
-    last_waits = waits;
-    last_ready_cycle = cycle_i;
-    rdata = prdata_i;
-    err = (pslverr_i === 1'b1);
-    timing(addr, waits, err);
-    if ($isunknown({pslverr_i, is_write ? 32'h0 : prdata_i})) begin
-      fail($sformatf("unknown response at 0x%03h", addr));
-    end
-    transfers++;
-    active = 1'b0;
-  endtask
-
-  // HELD TRANSFERS
-  // A transfer that can meet a reset of the block. The master is not reset, so it keeps its
-  // setup phase for one cycle and then holds the access phase until PREADY, however long the
-  // block stays in reset. The wait-state check does not apply, and the caller checks the timing.
+  // TRANSFERS
+  // A transfer is a setup phase and an access phase held until PREADY. A test of a transfer that
+  // meets a reset calls the two phases itself, since the master is not reset and the wait-state
+  // check does not apply there.
   task automatic setup_start(input bit is_write, input logic [ApbAddrW-1:0] addr,
                              input logic [ApbDataW-1:0] wdata, input logic [ApbDataW/8-1:0] strb);
     active = 1'b1;
@@ -161,6 +123,14 @@ module ctdc_apb_bfm
     end
     transfers++;
     active = 1'b0;
+  endtask
+
+  task automatic xfer(input bit is_write, input logic [ApbAddrW-1:0] addr,
+                      input logic [ApbDataW-1:0] wdata, input logic [ApbDataW/8-1:0] strb,
+                      output logic [ApbDataW-1:0] rdata, output bit err);
+    setup_start(is_write, addr, wdata, strb);
+    access_hold(rdata, err);
+    timing(addr, last_waits, err);
   endtask
 
   task automatic write(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data,
