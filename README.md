@@ -123,10 +123,10 @@ figure was measured on the release's RTL, constraints and flow settings.
 | Clock, after layout | 450 MHz, WC and BC | every unit passes at both corners (layout table below) | `make pnr` |
 | Size | | large build 150,406 cells, 90,665 um2, 20 SRAM and 18 register-file macros; small build 48,267 cells, 27,975 um2, 12 macros | `make synth` |
 | Gate level | known control outputs from X, one top-level test | every control output known for 5,376 cycles after reset; 76 events exactly 72 cycles after capture with the specified timestamps and stream records | `make gate`, small build |
-| Formal proofs | | 14 SymbiYosys proofs by k-induction (yices) and 2 eqy equivalence checks pass in 133 s; the time order of the stream through the whole merge is not proved, and is checked in every top-level run instead (see the known issues) | `make formal` |
+| Formal proofs | | 14 SymbiYosys proofs by k-induction (yices) and 2 eqy equivalence checks pass in 104 s; the time order of the stream through the whole merge is not proved, and is checked in every top-level run instead (see the known issues) | `make formal` |
 | Coverage | 90% of lines and branches, every cover point | 95.3% of lines, 98.6% of branches, 55 of 55 cover points, over 67 of 67 passing runs, every exclusion with its reason in `dv/coverage_waivers.txt` | `make ci` (`make coverage`) |
 | Mutants | 30, at most two waived | 28 killed, 2 waived (M07 and M25, each proved equivalent by eqy in `make formal`) | `make mutants` |
-| CI time | about 30 minutes | 25.0 minutes on eight cores, with unit layouts running beside it | `bash .ci/run` |
+| CI time | about 30 minutes | 23.3 minutes on eight cores | `bash .ci/run` |
 
 Per-channel errors of the eight-channel runs, in ps:
 
