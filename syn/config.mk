@@ -57,8 +57,11 @@ export GDS_ALLOW_EMPTY   = fake.*
 
 # FLOORPLAN AND PLACEMENT
 # A unit with SRAM macros needs a core taller than the 167 um macro, so its utilization is low.
+# The whole block's six SRAMs are most of its area.
 ifeq ($(UNIT),ctdc_hist)
   export CORE_UTILIZATION ?= 15
+else ifeq ($(UNIT),ctdc_top)
+  export CORE_UTILIZATION ?= 25
 else ifeq ($(UNIT),ctdc_lut)
   export CORE_UTILIZATION ?= 20
 else
