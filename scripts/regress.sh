@@ -2,7 +2,7 @@
 # Builds the testbenches and runs every line of the given run lists.
 # Usage: scripts/regress.sh [--coverage] OUT LIST...
 # A run list line is: <test> <large|small> <seed> [plusargs...]
-# Tests named unit_<name> run that unit's own testbench.
+# Tests named unit_<name> run that unit's own testbench, and trig_<name> the trigger engine's.
 # With --coverage the testbenches are built with line and user cover points, the data of the
 # passing runs is merged and the run fails unless the coverage targets are met.
 set -uo pipefail
@@ -92,6 +92,19 @@ for key in "${!need[@]}"; do
       [ -d "$dir.started" ] && continue
       mkdir -p "$dir.started"
       verilate "$dir" tb_ctdc_hist -f dv/unit/hist/hist.f & pids+=($!) ;;
+    unit_trig_*)
+      unit=${test#unit_}
+      dir="$out/${test}$suffix"
+      [ -d "$dir.started" ] && continue
+      mkdir -p "$dir.started"
+      verilate "$dir" tb_ctdc_$unit -f dv/unit/$unit/$unit.f & pids+=($!) ;;
+    trig_*)
+      params="-GNumCh=4"
+      [ "$size" = small ] && params="-GNumCh=2"
+      dir="$out/trig_$size$suffix"
+      [ -d "$dir.started" ] && continue
+      mkdir -p "$dir.started"
+      verilate "$dir" tb_ctdc_trig $params -f rtl/ctdc_trig.f -f dv/tb/trig.f & pids+=($!) ;;
     *)
       dir="$out/tb_$size$suffix"
       [ -d "$dir.started" ] && continue
@@ -112,6 +125,8 @@ run_one() {
   case $test in
     unit_sort) exe="$out/unit_sort_$size$suffix/sim" ;;
     unit_hist) exe="$out/unit_hist$suffix/sim" ;;
+    unit_trig_*) exe="$out/$test$suffix/sim" ;;
+    trig_*) exe="$out/trig_$size$suffix/sim" ;;
     *) exe="$out/tb_$size$suffix/sim" ;;
   esac
   log="$out/log/$name.log"

@@ -8,3 +8,6 @@ lint_off -rule SYNCASYNCNET
 // ctdc_pkg holds widths and constants for both builds and for the testbench, so a unit or a build
 // leaves some of them unused.
 lint_off -rule UNUSEDPARAM -file "*rtl/ctdc_pkg.sv"
+
+// The trigger engine package likewise serves both builds and the testbench.
+lint_off -rule UNUSEDPARAM -file "*rtl/ctdc_trig_pkg.sv"
