@@ -1,0 +1,66 @@
+Digital trigger engine microarchitecture
+========================================
+
+The trigger engine is a fixed pipeline with no stall. Every cycle one word per
+channel enters the input register, the source selects pick the primary and
+clock source words, and three levels turn them into states and crossings.
+The width and serial qualifiers run beside each other on every word, whatever
+the arming, and the accept unit judges one word per cycle against the mode,
+the arming and the holdoff. A winner carries its own samples and threshold to
+the interpolation, which forms the timestamp and puts the record on the bus.
+The ports, registers and timing are given in the trigger engine interface
+specification.
+
+Stages
+------
+
+We number the cycles of a word from its input register (cycle 0). Each unit's
+output register holds the word in the cycle below, defined once in
+``ctdc_trig_pkg``.
+
+============ ======= =====================================================
+Register     Cycle   Contents
+============ ======= =====================================================
+input        0       words, valid, cycle and APPLY mark (front)
+front        2       states and crossings of levels A, B and C, interpolation source word
+qualifiers   5       width and serial flags (the edge flags are delayed to match in accept)
+accept       6       winner with its samples, threshold and record fields
+record       14      trigger record on ``trig_o`` (L_TRIG)
+============ ======= =====================================================
+
+Unit contracts
+--------------
+
+Settings. ``ctdc_trig_regs`` drives the active set on ``cfg_o``. It changes
+only at an accepted APPLY, and APPLY is not answered until the marked word
+has been judged, so the active set is stable while a mark is in the pipeline.
+Each unit keeps its own copy of the fields it reads. In the cycle in which
+the marked word is at a unit's input, the unit works with the active set and
+loads it into its copy, and from then on it works with the copy. Triggers in
+flight are therefore judged by the settings of their own word.
+
+Restart. ``front_o.restart`` is set on the first valid word after reset or a
+gap and on the marked word, valid or not. A unit clears its history
+(start-seen bits, carried ages, runt flags, pattern history and bit count) at
+a restart word, and no crossing lies on lane 0 of a restart word.
+
+Commands. ``apply_o``, ``arm_o`` and ``force_o`` are one-cycle pulses in cycle
+n + 2 of a transfer with its setup phase in cycle n. ``apply_o`` in cycle m
+marks the word that the input register captures at the edge that ends cycle
+m. ``arm_o`` and ``force_o`` act on the word that the accept unit judges in the
+cycle of the pulse, and ``enable_o`` is CTRL.ENABLE.
+
+============= ============================================ ==================
+Unit          Inputs                                       Output, cycle
+============= ============================================ ==================
+front         ADC ports, ``cfg_i``, ``apply_i``            ``front_o`` (2), ``gap_o`` (0)
+width         ``front_i``, ``cfg_i``                       ``width_o`` (5)
+serial        ``front_i``, ``cfg_i``                       ``serial_o`` (5)
+accept        ``front_i``, ``width_i``, ``serial_i``,      ``winner_o`` (6), ``status_o``
+              ``cfg_i``, commands
+interp        ``winner_i``                                 ``trig_o`` (14)
+regs          APB, ``status_i``, ``gap_i``, ``trig_i``     ``cfg_o``, commands, ``irq_o``
+============= ============================================ ==================
+
+``gap_o`` is high in the input cycle of an invalid word that follows a valid
+one.
