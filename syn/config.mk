@@ -7,13 +7,16 @@ export BUILD_SIZE       ?= large
 ifeq ($(BUILD_SIZE),large)
   param_NumCh            = NumCh 8
   param_NumEng           = NumEng 2
+  trig_NumCh             = NumCh 4
 else ifeq ($(BUILD_SIZE),small)
   param_NumCh            = NumCh 2
   param_NumEng           = NumEng 1
+  trig_NumCh             = NumCh 2
 else
   $(error BUILD_SIZE must be large or small, not '$(BUILD_SIZE)')
 endif
-units                    = ctdc_top ctdc_ingress ctdc_hist ctdc_cdf ctdc_lut ctdc_drift ctdc_merge ctdc_seq
+units                    = ctdc_top ctdc_ingress ctdc_hist ctdc_cdf ctdc_lut ctdc_drift ctdc_merge ctdc_seq \
+                           ctdc_trig_top
 ifeq ($(filter $(UNIT),$(units)),)
   $(error UNIT must be one of $(units), not '$(UNIT)')
 endif
@@ -26,14 +29,19 @@ endif
 ifeq ($(UNIT),ctdc_merge)
   param_names            = NumCh
 endif
+ifeq ($(UNIT),ctdc_trig_top)
+  param_names            =
+  param_trig             = $(trig_NumCh)
+endif
 
 export DESIGN_NAME       = $(UNIT)
 export DESIGN_NICKNAME   = $(UNIT)_$(BUILD_SIZE)
-export VERILOG_TOP_PARAMS = $(foreach name,$(param_names),$(param_$(name)))
+export VERILOG_TOP_PARAMS = $(foreach name,$(param_names),$(param_$(name))) $(param_trig)
 
 # SOURCES
 export CTDC_ROOT        ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-export VERILOG_FILES     = $(addprefix $(CTDC_ROOT)/,$(shell grep -v '^+' $(CTDC_ROOT)/rtl/ctdc.f))
+file_list                = $(if $(filter ctdc_trig_top,$(UNIT)),rtl/ctdc_trig.f,rtl/ctdc.f)
+export VERILOG_FILES     = $(addprefix $(CTDC_ROOT)/,$(shell grep -v '^+' $(CTDC_ROOT)/$(file_list)))
 export VERILOG_INCLUDE_DIRS = $(CTDC_ROOT)/rtl/include
 export VERILOG_DEFINES   = -D CTDC_ASAP7
 export SDC_FILE          = $(CTDC_ROOT)/syn/constraint.sdc

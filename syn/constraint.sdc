@@ -9,7 +9,7 @@ create_clock -name core_clock -period $clock_period [get_ports clk_i]
 set_clock_uncertainty -setup 50 [get_clocks core_clock]
 set_clock_uncertainty -hold 20 [get_clocks core_clock]
 
-if {$design eq "ctdc_top"} {
+if {$design in {ctdc_top ctdc_trig_top}} {
   # Every top port is registered inside the block, so the outside gets most of the cycle.
   set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
   set input_max [expr {$clock_period * 0.6}]
@@ -49,7 +49,7 @@ set_output_delay -min $output_min -clock core_clock [all_outputs]
 
 # The top's reset input goes straight into the synchronizer, whose flops are reset
 # asynchronously, so no path from it has a timing relation to the clock.
-if {$design eq "ctdc_top"} {
+if {$design in {ctdc_top ctdc_trig_top}} {
   set_input_delay -max 0 -clock core_clock [get_ports rst_ni]
   set_input_delay -min 0 -clock core_clock [get_ports rst_ni]
   set_false_path -from [get_ports rst_ni]
