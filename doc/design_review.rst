@@ -308,3 +308,84 @@ the RTL were found. Each has a top-level test written from the specification.
        transfer is answered as if its setup phase were in cycle 0.
      - ``ctdc_regs``
      - ``apb_reset_meet``
+
+Digital trigger engine
+----------------------
+
+The trigger engine's plan was reviewed before its RTL by a reviewer who had
+only the requirements and the plan, looking for faults in ordinary operation,
+at limits, in errors and mode changes, and against the budgets. The loops,
+the adds per stage and the storage were found buildable at 450 MHz. Each
+finding below has a test of its own in ``dv/tests/trig_regress.list``, run in
+both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 26 12 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Module
+     - Covered by
+   * - T1
+     - Edge mode with T_A = 100. APPLY turns the level to 60 while an accepted
+       trigger with x[i-1] = 90 and x[i] = 120 is still in the pipeline. The
+       interpolation reads the new threshold, n = 60 - 90 wraps to 226, and
+       the timestamp is 7 samples late. Ages and modes change under words
+       judged with the old settings in the same way.
+     - high
+     - APPLY marks the next input word, and each unit loads its own copy of
+       the settings when the marked word reaches it. The winner carries its
+       level, slope and threshold to the interpolation, so triggers in flight
+       finish under the old settings.
+     - ``ctdc_trig_regs``, every unit
+     - ``trig_review_t1``, ``trig_apply_stages``
+   * - T2
+     - Positive runt mode on a full-swing square wave. An APPLY or a one-word
+       gap while the signal is high restarts the runt flag cleared, so the
+       next fall is a false runt. In glitch mode (width < 20) on long pulses a
+       gap while high restarts the age at 0, and the fall ten samples later is
+       a false glitch.
+     - high
+     - Each qualifier has a start-seen state that reset, a gap and APPLY
+       clear and a starting crossing sets. An ending crossing qualifies only
+       after a start, and the runt flags restart at the value that cannot
+       qualify.
+     - ``ctdc_trig_width``, ``ctdc_trig_serial``
+     - ``trig_review_t2``
+   * - T3
+     - Auto mode with HOLDOFF = 1,000,000 samples and AUTO_TIMEOUT = 20,000
+       words on a 10 kHz input. The timeout expires inside every holdoff, so
+       every trigger after the first is forced. A timeout and a real edge in
+       one word drop the edge, and a FORCE written beside a real trigger in
+       single mode fires at the next ARM.
+     - high
+     - The auto timer counts only while armed and out of holdoff. A forced
+       trigger is taken only in an eligible word with no eligible real flag.
+       Every trigger consumes a pending FORCE, and single done and ENABLE low
+       clear it.
+     - ``ctdc_trig_accept``
+     - ``trig_review_t3``
+   * - T4
+     - A full pulse rising within one sample (x[i-1] = 10, x[i] = 240, T_B =
+       64, T_A = 192) crosses B and A on the same lane. A runt flag in which
+       the reset wins reports every such pulse as a runt, and a model written
+       with the same rule agrees with it.
+     - high
+     - When B and A are crossed on one sample the set wins, because B was
+       crossed first, and the mirror rule holds for negative runts.
+     - ``ctdc_trig_width``
+     - ``trig_review_t4``
+   * - T5
+     - FORCE right after a gap: with i = 0 and phase 0 the timestamp formula
+       points at lane 31 of a word that does not exist, so every forced
+       timestamp is one sample early. The plan's case of n = d at lane 31
+       carrying into the next cycle cannot happen, and the real boundary is
+       lane 0, which borrows from the cycle.
+     - medium
+     - A forced timestamp is exactly adc_cycle x 2^24. The fraction is formed
+       as i x 2^19 - (2^19 - phase), with the borrow at lane 0.
+     - ``ctdc_trig_interp``, ``ctdc_trig_accept``
+     - ``trig_review_t5``
