@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/ctdc_pkg.sv
 rtl/ctdc_trig_pkg.sv
+rtl/ctdc_trig_recip_pkg.sv
 rtl/ctdc_rst_sync.sv
 rtl/ctdc_trig_front.sv
 rtl/ctdc_trig_width.sv
