@@ -8,5 +8,6 @@ rtl/ctdc_trig_width.sv
 rtl/ctdc_trig_serial.sv
 rtl/ctdc_trig_accept.sv
 rtl/ctdc_trig_interp.sv
+rtl/ctdc_trig_regs_stat.sv
 rtl/ctdc_trig_regs.sv
 rtl/ctdc_trig_top.sv
