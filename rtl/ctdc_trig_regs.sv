@@ -44,7 +44,7 @@ module ctdc_trig_regs
   localparam int unsigned SourceW = 2 * SrcW;
   localparam int unsigned LevelW = $bits(level_t);
   localparam int unsigned WaitW = $clog2(ApplyReadyCycle);
-  localparam logic [WaitW-1:0] WaitLoad = WaitW'(ApplyReadyCycle - 3);
+  localparam logic [WaitW-1:0] WaitLoad = WaitW'(ApplyReadyCycle - 2);
   localparam logic [WaitW-1:0] WaitLast = WaitW'(1);
 
   localparam logic [ModeW-1:0] ModeMask = ModeW'(
@@ -494,7 +494,7 @@ module ctdc_trig_regs
   end
 
   `CTDC_ASSERT(ApplyReadyCycle_A, apply_o |-> ##(ApplyReadyCycle - 2) pready_o)
-  `CTDC_ASSERT(ApplySpacing_A, apply_o |-> since_apply_q >= (WaitW + 1)'(ApplyReadyCycle - 1))
+  `CTDC_ASSERT(ApplySpacing_A, apply_o |-> since_apply_q >= (WaitW + 1)'(ApplyReadyCycle))
 `endif
 
   `CTDC_ASSERT(ReadyInAccess_A, pready_o |-> psel_i && penable_i)
