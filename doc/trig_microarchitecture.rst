@@ -99,3 +99,54 @@ fails when the committed file differs.
 
 Only the stage valid bits and the record register are reset. The payload of
 stages 1 to 7 is not, and a record with a low valid is all zeros.
+
+ctdc_trig_regs
+--------------
+
+The register file follows the APB conventions of the TDC register file. The
+setup phase is registered, the access is decoded from those flops in cycle
+n + 1 and the response is registered, so ``pready_o`` is high in cycle n + 2.
+An access phase that finds nothing in flight also starts an access, which is
+how a transfer whose setup phase fell in reset is answered as if its setup
+phase were in cycle 0. Counters, the last record, the snapshot and the
+interrupt status sit in ``ctdc_trig_regs_stat``.
+
+=================== =========================================================
+Register            Contents
+=================== =========================================================
+``req_q``           setup phase of the transfer (valid, write, address, data, strobes)
+``held_q``          access decoded, ``pready_o`` not yet given
+``wait_q``          cycles left before an accepted APPLY is answered
+``stage_q``         staging registers MODE to MASK_HI as written
+``cfg_q``           active set on ``cfg_o``
+``apply_q``         APPLY mark, cycle n + 2 only
+``arm_q``           ARM pulse, cycle n + 2 only
+``force_q``         FORCE pulse, cycle n + 2 only
+``last_q``          fields of the last record, updated the cycle after it leaves
+``snap_q``          copy of ``last_q`` taken by a LAST_TS0 read
+``irq_status_q``    interrupt status, a hardware set wins over a W1C
+=================== =========================================================
+
+APPLY is checked in cycle n + 1 against ``stage_q``. A consistent set loads
+``cfg_q`` at the edge that ends that cycle, through the same function that
+raises HOLDOFF to 64, and ``wait_q`` is loaded with ApplyReadyCycle - 2, so
+``pready_o`` follows in cycle n + 9. ``held_q`` keeps a new transfer from
+starting while ``wait_q`` counts down, so a second APPLY cannot reach the
+pipeline before the first mark has been judged. A refused set is answered in
+cycle n + 2 with ``pslverr_o`` and sets CFG_ERR in STATUS and IRQ_STATUS.
+
+The reserved MODE bits (3:2, 11 and 15 up) are dropped on the write, and the
+staging registers keep the reserved codes of EDGE_SLOPE, POLARITY and ARMING
+so that APPLY can refuse them. Only a consistent set is cast to the enums of
+``cfg_t``.
+
+A counter write and an increment in the same cycle clear the counter and then
+add the increment. The counters stop at 2^32 - 1. LAST_TS0 returns
+``last_q`` of the access cycle and copies the rest of it into ``snap_q`` at
+the same edge that a new record would load ``last_q``, so the snapshot always
+belongs to the record whose ts[31:0] was returned.
+
+The unit testbench (``unit_trig_regs``) runs random transfers, consistent
+settings with APPLY, and random records, gaps and accept status against a
+cycle model of the map. It checks every response, its cycle, ``cfg_o``, the
+command pulses and ``irq_o`` on every cycle.
