@@ -111,6 +111,7 @@ module tb_ctdc_trig_regs;
   int unsigned snap_meets = 0;
   int unsigned w1c_meets = 0;
   int unsigned rc_meets = 0;
+  int unsigned saturated = 0;
 
   function automatic logic [31:0] sat_inc(logic [31:0] value, logic inc);
     return (inc && value != 32'hFFFF_FFFF) ? value + 1 : value;
@@ -322,6 +323,8 @@ module tb_ctdc_trig_regs;
       // Hardware events after the write of this cycle
       if (irq_set[3]) m_cfg_err = 1'b1;
       m_irq_status = irq_next | irq_set;
+      if (!clear_trig && trig.valid && m_trig_count == '1) saturated++;
+      if (!clear_gap && gap && m_gap_count == '1) saturated++;
       m_trig_count = sat_inc(clear_trig ? '0 : m_trig_count, trig.valid);
       m_forced_count = sat_inc(clear_forced ? '0 : m_forced_count, trig.valid && trig.forced);
       m_gap_count = sat_inc(clear_gap ? '0 : m_gap_count, gap);
@@ -527,12 +530,28 @@ module tb_ctdc_trig_regs;
         default: transfer($urandom_range(1), random_addr(), $urandom, 4'($urandom));
       endcase
       repeat ($urandom_range(3)) @(negedge clk);
+
+      // Counters are brought near the top now and then to reach saturation.
+      if (i % 2000 == 1999) begin
+        @(negedge clk);
+        m_trig_count = 32'hFFFF_FFF0;
+        m_forced_count = 32'hFFFF_FFFE;
+        m_gap_count = 32'hFFFF_FFF8;
+        force dut.u_stat.trig_count_q = 32'hFFFF_FFF0;
+        force dut.u_stat.forced_count_q = 32'hFFFF_FFFE;
+        force dut.u_stat.gap_count_q = 32'hFFFF_FFF8;
+        #0.1;
+        release dut.u_stat.trig_count_q;
+        release dut.u_stat.forced_count_q;
+        release dut.u_stat.gap_count_q;
+      end
     end
 
     $display("applied %0d, refused %0d, snapshot meets record %0d, W1C meets set %0d, RC meets %0d",
              applied, refused_count, snap_meets, w1c_meets, rc_meets);
+    $display("increments held at saturation %0d", saturated);
     if (errors == 0 && applied > 100 && refused_count > 100 && snap_meets > 0 && w1c_meets > 0
-        && rc_meets > 0) begin
+        && rc_meets > 0 && saturated > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors", errors);
