@@ -100,6 +100,12 @@ fails when the committed file differs.
 Only the stage valid bits and the record register are reset. The payload of
 stages 1 to 7 is not, and a record with a low valid is all zeros.
 
+The unit testbench (``unit_trig_interp``) sends a random winner, forced or
+real, on most cycles and compares every record with the timestamp formula
+worked out in plain integer arithmetic. A quarter of the winners sit on lane
+0, and cycles 0 and 2^48 - 1 and cycles with a zero low half are drawn often,
+so borrows and the wrap at cycle 0 occur in every run.
+
 ctdc_trig_regs
 --------------
 

@@ -71,11 +71,11 @@ module ctdc_trig_interp
   } frac_st_t;
 
   typedef struct packed {
-    info_t                 info;
-    logic [CycHalfW-1:0]   cycle_hi;
-    logic [CycHalfW-1:0]   cycle_lo;
-    frac_t                 frac;
-    logic                  borrow;
+    info_t               info;
+    logic [CycHalfW-1:0] cycle_hi;
+    logic [CycHalfW-1:0] cycle_lo;
+    frac_t               frac;
+    logic                borrow;
   } low_st_t;
 
   typedef struct packed {
@@ -97,17 +97,17 @@ module ctdc_trig_interp
   sample_t x_prev;
 
   always_comb begin
-    x_cur  = winner_i.source[winner_i.lane];
+    x_cur = winner_i.source[winner_i.lane];
     x_prev = winner_i.lane == '0 ? winner_i.source_prev : winner_i.source[winner_i.lane-1'b1];
 
-    diff_d.info.forced   = winner_i.forced;
-    diff_d.info.mode     = winner_i.mode;
+    diff_d.info.forced = winner_i.forced;
+    diff_d.info.mode = winner_i.mode;
     diff_d.info.negative = winner_i.negative;
-    diff_d.info.width    = winner_i.width;
-    diff_d.info.seq      = winner_i.seq;
-    diff_d.lane          = winner_i.lane;
-    diff_d.cycle         = winner_i.cycle;
-    diff_d.fall          = winner_i.fall;
+    diff_d.info.width = winner_i.width;
+    diff_d.info.seq = winner_i.seq;
+    diff_d.lane = winner_i.lane;
+    diff_d.cycle = winner_i.cycle;
+    diff_d.fall = winner_i.fall;
 
     if (winner_i.fall) begin
       diff_d.num = x_prev - winner_i.level;
@@ -145,8 +145,8 @@ module ctdc_trig_interp
 
   assign product = (ProductW'(part_q.part_hi) << HalfRecipW) + ProductW'(part_q.part_lo);
 
-  assign phase_d.info  = part_q.info;
-  assign phase_d.lane  = part_q.lane;
+  assign phase_d.info = part_q.info;
+  assign phase_d.lane = part_q.lane;
   assign phase_d.cycle = part_q.cycle;
   assign phase_d.phase = product[RecipShift+:PhaseW];
 
@@ -238,7 +238,7 @@ module ctdc_trig_interp
       track_cycle_q  <= '0;
       track_forced_q <= '0;
     end else begin
-      track_q        <= {track_q[InterpStages-2:0], winner_i.valid};
+      track_q          <= {track_q[InterpStages-2:0], winner_i.valid};
       track_cycle_q[0] <= winner_i.cycle;
       for (int unsigned stage = 1; stage < InterpStages; stage++) begin
         track_cycle_q[stage] <= track_cycle_q[stage-1];
@@ -249,18 +249,18 @@ module ctdc_trig_interp
 
   `CTDC_ASSERT(FixedLatency_A, trig_o.valid == track_q[InterpStages-1])
   `CTDC_ASSERT(ForcedFlag_A, trig_o.valid |-> trig_o.forced == track_forced_q[InterpStages-1])
-  `CTDC_ASSERT(ForcedTs_A,
-               trig_o.valid && trig_o.forced |->
-               trig_o.ts == {track_cycle_q[InterpStages-1], FracW'(0)})
+  `CTDC_ASSERT(
+      ForcedTs_A,
+      trig_o.valid && trig_o.forced |-> trig_o.ts == {track_cycle_q[InterpStages-1], FracW'(0)})
   `CTDC_ASSERT(RecordClear_A, !trig_o.valid |-> trig_o == '0)
 `endif
 
-  `CTDC_ASSERT(RiseRange_A,
-               valid_q[0] && !diff_q.info.forced && !diff_q.fall |->
-               diff_q.num != '0 && diff_q.num <= diff_q.den)
-  `CTDC_ASSERT(FallRange_A,
-               valid_q[0] && !diff_q.info.forced && diff_q.fall |->
-               diff_q.den != '0 && diff_q.num < diff_q.den)
+  `CTDC_ASSERT(
+      RiseRange_A,
+      valid_q[0] && !diff_q.info.forced && !diff_q.fall |-> diff_q.num != '0 && diff_q.num <= diff_q.den)
+  `CTDC_ASSERT(
+      FallRange_A,
+      valid_q[0] && !diff_q.info.forced && diff_q.fall |-> diff_q.den != '0 && diff_q.num < diff_q.den)
   `CTDC_ASSERT(PhaseRange_A,
                valid_q[3] && !phase_q.info.forced |-> phase_q.phase <= phase_t'(1 << PhaseFracW))
   `CTDC_ASSERT_KNOWN(TrigKnown_A, trig_o)
@@ -271,8 +271,7 @@ module ctdc_trig_interp
               valid_q[0] && !diff_q.info.forced && diff_q.lane == '0 && diff_q.num == diff_q.den)
   `CTDC_COVER(ExactOtherLane_C,
               valid_q[0] && !diff_q.info.forced && diff_q.lane != '0 && diff_q.num == diff_q.den)
-  `CTDC_COVER(FallFromLevel_C,
-              valid_q[0] && !diff_q.info.forced && diff_q.fall && diff_q.num == '0)
+  `CTDC_COVER(FallFromLevel_C, valid_q[0] && !diff_q.info.forced && diff_q.fall && diff_q.num == '0)
   `CTDC_COVER(ForcedRecord_C, trig_o.valid && trig_o.forced)
 
 endmodule

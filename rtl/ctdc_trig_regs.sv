@@ -97,7 +97,7 @@ module ctdc_trig_regs
   // Staging registers as written, reserved codes included
   typedef struct packed {
     logic [ModeW-1:0]   mode;
-    logic [SourceW-1:0] source;  // {CLOCK, PRIMARY}
+    logic [SourceW-1:0] source;        // {CLOCK, PRIMARY}
     level_t             level_a;
     level_t             level_b;
     level_t             level_c;
@@ -161,25 +161,24 @@ module ctdc_trig_regs
   // Active set of a consistent staged set, HOLDOFF raised to its floor
   function automatic cfg_t to_active(stage_t stage);
     cfg_t cfg;
-    cfg.mode         = mode_e'(stage.mode[ModeLsb+:2]);
-    cfg.edge_slope   = slope_e'(stage.mode[EdgeSlopeLsb+:2]);
-    cfg.polarity     = slope_e'(stage.mode[PolarityLsb+:2]);
-    cfg.cond         = cond_e'(stage.mode[CondLsb+:2]);
-    cfg.runt_width   = stage.mode[RuntWidthBit];
-    cfg.arming       = arm_e'(stage.mode[ArmingLsb+:2]);
-    cfg.clock_fall   = stage.mode[ClockFallBit];
-    cfg.primary      = stage.source[SrcW-1:0];
-    cfg.clock_src    = stage.source[SourceW-1:SrcW];
-    cfg.level_a      = stage.level_a;
-    cfg.level_b      = stage.level_b;
-    cfg.level_c      = stage.level_c;
-    cfg.width_lo     = stage.width_lo;
-    cfg.width_hi     = stage.width_hi;
-    cfg.holdoff      = stage.holdoff < holdoff_t'(HoldoffMin) ? holdoff_t'(HoldoffMin)
-                                                              : stage.holdoff;
+    cfg.mode = mode_e'(stage.mode[ModeLsb+:2]);
+    cfg.edge_slope = slope_e'(stage.mode[EdgeSlopeLsb+:2]);
+    cfg.polarity = slope_e'(stage.mode[PolarityLsb+:2]);
+    cfg.cond = cond_e'(stage.mode[CondLsb+:2]);
+    cfg.runt_width = stage.mode[RuntWidthBit];
+    cfg.arming = arm_e'(stage.mode[ArmingLsb+:2]);
+    cfg.clock_fall = stage.mode[ClockFallBit];
+    cfg.primary = stage.source[SrcW-1:0];
+    cfg.clock_src = stage.source[SourceW-1:SrcW];
+    cfg.level_a = stage.level_a;
+    cfg.level_b = stage.level_b;
+    cfg.level_c = stage.level_c;
+    cfg.width_lo = stage.width_lo;
+    cfg.width_hi = stage.width_hi;
+    cfg.holdoff = stage.holdoff < holdoff_t'(HoldoffMin) ? holdoff_t'(HoldoffMin) : stage.holdoff;
     cfg.auto_timeout = stage.auto_timeout;
-    cfg.pattern      = stage.pattern;
-    cfg.mask         = stage.mask;
+    cfg.pattern = stage.pattern;
+    cfg.mask = stage.mask;
     return cfg;
   endfunction
 
@@ -196,12 +195,12 @@ module ctdc_trig_regs
   logic pready_d, pready_q;
   logic [WaitW-1:0] wait_d, wait_q;  // cycles left before an accepted APPLY is answered
 
-  assign in_flight   = access || held_q || pready_q;
+  assign in_flight = access || held_q || pready_q;
   assign req_d.valid = psel_i && (!penable_i || !in_flight);
   assign req_d.write = pwrite_i;
-  assign req_d.addr  = paddr_i;
+  assign req_d.addr = paddr_i;
   assign req_d.wdata = pwdata_i;
-  assign req_d.strb  = pstrb_i;
+  assign req_d.strb = pstrb_i;
 
   assign access = req_q.valid;
 
@@ -329,7 +328,7 @@ module ctdc_trig_regs
     arm_d   = wr_ok && sel == SelCmd && cmd[CmdArm];
     force_d = wr_ok && sel == SelCmd && cmd[CmdForce];
 
-    wait_d = wait_q;
+    wait_d  = wait_q;
     if (apply_ok) begin
       wait_d = WaitLoad;
     end else if (wait_q != '0) begin
@@ -493,7 +492,7 @@ module ctdc_trig_regs
     end
   end
 
-  `CTDC_ASSERT(ApplyReadyCycle_A, apply_o |-> ##(ApplyReadyCycle - 2) pready_o)
+  `CTDC_ASSERT(ApplyReadyCycle_A, apply_o |-> ##(ApplyReadyCycle-2) pready_o)
   `CTDC_ASSERT(ApplySpacing_A, apply_o |-> since_apply_q >= (WaitW + 1)'(ApplyReadyCycle))
 `endif
 

@@ -12,8 +12,8 @@ module ctdc_trig_regs_stat
     input logic            clear_trig_i,
     input logic            clear_forced_i,
     input logic            clear_gap_i,
-    input logic            snap_i,  // LAST_TS0 read in its access cycle
-    input logic            refused_i,  // APPLY refused in its access cycle
+    input logic            snap_i,            // LAST_TS0 read in its access cycle
+    input logic            refused_i,         // APPLY refused in its access cycle
     input logic [IrqW-1:0] irq_enable_i,
 
     // EVENTS
@@ -44,7 +44,7 @@ module ctdc_trig_regs_stat
 
   // Record fields that LAST_TS0 copies into the snapshot
   typedef struct packed {
-    logic             left;  // a record has left since reset
+    logic             left;      // a record has left since reset
     logic [TsHiW-1:0] ts_hi;
     mode_e            mode;
     logic             negative;
@@ -64,8 +64,9 @@ module ctdc_trig_regs_stat
   logic [CountW-1:0] gap_count_d, gap_count_q;
 
   assign trig_count_d = count_up(clear_trig_i ? '0 : trig_count_q, trig_i.valid);
-  assign forced_count_d = count_up(clear_forced_i ? '0 : forced_count_q,
-                                   trig_i.valid && trig_i.forced);
+  assign forced_count_d = count_up(
+      clear_forced_i ? '0 : forced_count_q, trig_i.valid && trig_i.forced
+  );
   assign gap_count_d = count_up(clear_gap_i ? '0 : gap_count_q, gap_i);
 
   // LAST RECORD AND SNAPSHOT
@@ -141,18 +142,19 @@ module ctdc_trig_regs_stat
   end
 
   // OUTPUTS
-  assign irq_status_o   = irq_status_q;
-  assign irq_o          = irq_q;
-  assign cfg_err_o      = cfg_err_q;
-  assign trig_count_o   = trig_count_q;
+  assign irq_status_o = irq_status_q;
+  assign irq_o = irq_q;
+  assign cfg_err_o = cfg_err_q;
+  assign trig_count_o = trig_count_q;
   assign forced_count_o = forced_count_q;
-  assign gap_count_o    = gap_count_q;
-  assign last_ts0_o     = last_lo_q;
-  assign last_ts1_o     = snap_q.ts_hi[ApbDataW-1:0];
-  assign last_ts2_o     = ApbDataW'(snap_q.ts_hi[TsHiW-1:ApbDataW]);
-  assign last_info_o    = ApbDataW'({snap_q.left, snap_q.forced, snap_q.negative, snap_q.mode,
-                                     snap_q.seq});
-  assign last_width_o   = ApbDataW'(snap_q.width);
+  assign gap_count_o = gap_count_q;
+  assign last_ts0_o = last_lo_q;
+  assign last_ts1_o = snap_q.ts_hi[ApbDataW-1:0];
+  assign last_ts2_o = ApbDataW'(snap_q.ts_hi[TsHiW-1:ApbDataW]);
+  assign last_info_o = ApbDataW'({
+    snap_q.left, snap_q.forced, snap_q.negative, snap_q.mode, snap_q.seq
+  });
+  assign last_width_o = ApbDataW'(snap_q.width);
 
   // ASSERTIONS
   `CTDC_ASSERT(TrigCountNoWrap_A, trig_count_q == '1 && !clear_trig_i |=> trig_count_q == '1)

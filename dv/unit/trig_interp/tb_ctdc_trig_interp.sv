@@ -66,7 +66,9 @@ module tb_ctdc_trig_interp;
 
   // STIMULUS
   function automatic cyc_t random_cycle();
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: return '0;
       1: return cyc_t'($urandom_range(3));
       2: return {cyc_t'($urandom) << 24};
@@ -81,8 +83,20 @@ module tb_ctdc_trig_interp;
     int unsigned hi;
     int unsigned level;
 
-    w = winner_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                   $urandom, $urandom, $urandom, $urandom, $urandom});
+    w = winner_t'({
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom
+    });
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       w.source[lane] = sample_t'($urandom);
     end
@@ -142,7 +156,7 @@ module tb_ctdc_trig_interp;
     void'($urandom(seed));
 
     winner = '0;
-    rst_n = 1'b0;
+    rst_n  = 1'b0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
 
@@ -160,12 +174,13 @@ module tb_ctdc_trig_interp;
         if (want.valid) records++;
       end
       next = i < NumWinners ? random_winner() : '0;
+      want = expect_of(next);
       if (next.valid && !next.forced && next.lane == 0) begin
-        if (expect_of(next).ts[TsW-1:FracW] != next.cycle) borrows++;
-        if (next.cycle == '0 && expect_of(next).ts[TsW-1:FracW] == '1) wraps++;
+        if (want.ts[TsW-1:FracW] != next.cycle) borrows++;
+        if (next.cycle == '0 && want.ts[TsW-1:FracW] == '1) wraps++;
       end
       winner = next;
-      expected.push_back(expect_of(next));
+      expected.push_back(want);
     end
 
     $display("records %0d, lane 0 borrows %0d, wraps %0d, errors %0d", records, borrows, wraps,

@@ -186,13 +186,13 @@ module tb_ctdc_trig_regs;
       stage_mask[w]  = 32'hFFFF_FFFF;
       stage_reset[w] = '0;
     end
-    stage_mask[8] = 32'h0000_77F3;
-    stage_mask[9] = 32'h0000_FFFF;
-    stage_mask[10] = 32'h0000_FFFF;
-    stage_mask[11] = 32'h0000_FFFF;
-    stage_mask[12] = 32'h0000_FFFF;
-    stage_mask[13] = 32'h00FF_FFFF;
-    stage_mask[14] = 32'h00FF_FFFF;
+    stage_mask[8]   = 32'h0000_77F3;
+    stage_mask[9]   = 32'h0000_FFFF;
+    stage_mask[10]  = 32'h0000_FFFF;
+    stage_mask[11]  = 32'h0000_FFFF;
+    stage_mask[12]  = 32'h0000_FFFF;
+    stage_mask[13]  = 32'h00FF_FFFF;
+    stage_mask[14]  = 32'h00FF_FFFF;
     stage_reset[10] = 32'h80;
     stage_reset[11] = 32'h40;
     stage_reset[12] = 32'h80;
@@ -259,8 +259,17 @@ module tb_ctdc_trig_regs;
           0: rd = 32'h5447_0100;
           1: rd = {8'd0, 8'd14, 8'd8, 8'(NumCh)};
           2: rd = 32'(m_enable);
-          5: rd = {23'd0, m_cfg_err, 3'd0, status.force_pending, status.single_done, status.holdoff,
-                   status.armed, m_enable};
+          5:
+          rd = {
+            23'd0,
+            m_cfg_err,
+            3'd0,
+            status.force_pending,
+            status.single_done,
+            status.holdoff,
+            status.armed,
+            m_enable
+          };
           6: rd = 32'(m_irq_status);
           7: rd = 32'(m_irq_enable);
           24: rd = m_trig_count;
@@ -274,10 +283,10 @@ module tb_ctdc_trig_regs;
           default: if (word >= 8 && word <= 20) rd = stage[word];
         endcase
 
-        exp_rdata = (m_write || err) ? '0 : rd;
+        exp_rdata  = (m_write || err) ? '0 : rd;
         exp_slverr = err;
-        exp_ready = 2;
-        exp_done = 1'b1;
+        exp_ready  = 2;
+        exp_done   = 1'b1;
 
         if (!m_write && word == 28) begin
           m_snap_ts = m_last_ts;
@@ -294,14 +303,14 @@ module tb_ctdc_trig_regs;
           case (word)
             2: m_enable = strb_mask[0] ? m_wdata[0] : m_enable;
             3: begin
-              m_arm = cmd[0];
+              m_arm   = cmd[0];
               m_force = cmd[1];
             end
             4: if (cmd[0]) accept_apply = 1'b1;
             5: if (cmd[8]) m_cfg_err = 1'b0;
             6: begin
               clear_irq = 1'b1;
-              irq_next = m_irq_status & ~cmd[3:0];
+              irq_next  = m_irq_status & ~cmd[3:0];
             end
             7: m_irq_enable = ((32'(m_irq_enable) & ~strb_mask) | (m_wdata & strb_mask)) & 32'hF;
             24: clear_trig = 1'b1;
@@ -338,10 +347,10 @@ module tb_ctdc_trig_regs;
       // Next access: a setup phase, or an access phase with nothing in flight
       m_access = psel && (!penable || !m_in_flight);
       if (m_access) begin
-        m_addr = paddr;
+        m_addr  = paddr;
         m_write = pwrite;
         m_wdata = pwdata;
-        m_strb = pstrb;
+        m_strb  = pstrb;
       end
     end
   end
@@ -356,8 +365,8 @@ module tb_ctdc_trig_regs;
       if ({apply, arm, force_cmd, enable} !== {m_apply, m_arm, m_force, m_enable}) begin
         errors++;
         if (errors < 10) begin
-          $display("cycle %0d: apply/arm/force/enable %b, model %b", cycle,
-                   {apply, arm, force_cmd, enable}, {m_apply, m_arm, m_force, m_enable});
+          $display("cycle %0d: apply/arm/force/enable %b, model %b", cycle, {
+                   apply, arm, force_cmd, enable}, {m_apply, m_arm, m_force, m_enable});
         end
       end
       if (irq !== m_irq) begin
@@ -404,9 +413,10 @@ module tb_ctdc_trig_regs;
     if (!exp_done || waited != exp_ready || prdata !== exp_rdata || pslverr !== exp_slverr) begin
       errors++;
       if (errors < 10) begin
-        $display("cycle %0d: %s %h: ready after %0d (want %0d), data %h (want %h), err %b (want %b)",
-                 cycle, write ? "write" : "read", addr, waited, exp_ready, prdata, exp_rdata, pslverr,
-                 exp_slverr);
+        $display(
+            "cycle %0d: %s %h: ready after %0d (want %0d), data %h (want %h), err %b (want %b)",
+            cycle, write ? "write" : "read", addr, waited, exp_ready, prdata, exp_rdata, pslverr,
+            exp_slverr);
       end
     end
     exp_done = 1'b0;
@@ -436,13 +446,15 @@ module tb_ctdc_trig_regs;
         seq <= seq + 1;
       end
       trig <= next;
-      gap <= $urandom_range(7) == 0;
+      gap  <= $urandom_range(7) == 0;
       if ($urandom_range(15) == 0) status <= accept_status_t'($urandom);
     end
   end
 
   function automatic logic [11:0] random_addr();
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0: return 12'(4 * $urandom_range(40));
       1: return 12'($urandom);
       2: return 12'h010;
@@ -453,8 +465,8 @@ module tb_ctdc_trig_regs;
   endfunction
 
   task automatic write_consistent_set();
-    logic [7:0] t;
-    logic [7:0] h;
+    logic [ 7:0] t;
+    logic [ 7:0] h;
     logic [23:0] lo;
     transfer(1'b1, 12'h020, $urandom & 32'h4FCF | ($urandom_range(1) << 12), 4'hF);
     transfer(1'b1, 12'h024, {16'd0, 8'($urandom_range(NumCh - 1)), 8'($urandom_range(NumCh - 1))},
@@ -491,14 +503,14 @@ module tb_ctdc_trig_regs;
 
     // Setup phase sampled in reset, answered as if it were in cycle 0
     @(negedge clk);
-    psel = 1'b1;
+    psel   = 1'b1;
     pwrite = 1'b0;
-    paddr = 12'h000;
-    pstrb = 4'h0;
+    paddr  = 12'h000;
+    pstrb  = 4'h0;
     #0.2 rst_n = 1'b0;
     @(negedge clk);
     penable = 1'b1;
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     @(posedge clk);
     #0.5;
     m_in_flight = 1'b1;
@@ -519,7 +531,9 @@ module tb_ctdc_trig_regs;
     m_in_flight = 1'b0;
 
     for (int unsigned i = 0; i < NumTransfers; i++) begin
-      case ($urandom_range(19))
+      case ($urandom_range(
+          19
+      ))
         0: begin
           write_consistent_set();
           transfer(1'b1, 12'h010, 32'd1, 4'hF);
