@@ -1,9 +1,4 @@
 #!/usr/bin/env python3
-"""Writes the reciprocal table of the trigger interpolation, R[d] = ceil(2^K / d).
-
-With --check the table is generated in memory and compared with the committed file.
-"""
-
 import argparse
 import pathlib
 import re
@@ -51,7 +46,7 @@ def render(recip_k, recip_w, sample_w):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Write the reciprocal table R[d] = ceil(2^K / d).")
     parser.add_argument("--check", action="store_true",
                         help="fail when the committed table differs from the generated one")
     args = parser.parse_args()
