@@ -2,6 +2,7 @@
 rtl/ctdc_pkg.sv
 rtl/ctdc_trig_pkg.sv
 rtl/ctdc_rst_sync.sv
+rtl/ctdc_trig_prefix.sv
 rtl/ctdc_trig_front.sv
 rtl/ctdc_trig_width.sv
 rtl/ctdc_trig_serial.sv
