@@ -252,9 +252,6 @@ module ctdc_trig_front
   // ASSERTIONS
   `CTDC_ASSERT_KNOWN(FrontKnown_A, front_o)
   `CTDC_ASSERT_KNOWN(GapKnown_A, gap_o)
-  `CTDC_ASSERT(Latency_A, front_q.valid == $past(valid_q, StFront) &&
-                          front_q.mark == $past(mark_q, StFront) &&
-                          front_q.restart == $past(restart_q, StFront))
   `CTDC_ASSERT(MarkRestart_A, front_q.mark |-> front_q.restart)
   `CTDC_ASSERT(GapAfterValid_A, gap_o |-> !valid_q && $past(valid_q))
 
@@ -276,6 +273,22 @@ module ctdc_trig_front
   `CTDC_COVER(ApplyOnGap_C, front_q.mark && !front_q.valid)
 
 `ifdef CTDC_ASSERTIONS_ON
+  // Word flags of the input register, delayed to the front register for checking only.
+  logic [StFront-1:0][2:0] flags_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flags_q <= '0;
+    end else begin
+      flags_q[0] <= {valid_q, restart_q, mark_q};
+      for (int unsigned stage = 1; stage < StFront; stage++) begin
+        flags_q[stage] <= flags_q[stage-1];
+      end
+    end
+  end
+
+  `CTDC_ASSERT(Latency_A, {front_q.valid, front_q.restart, front_q.mark} == flags_q[StFront-1])
+
   logic at_threshold;
 
   always_comb begin

@@ -1,4 +1,4 @@
-// Unit testbench of the level comparators in the front and of the prefix scan alone.
+// Unit testbench of the level comparators, the width qualifiers behind them and the prefix scan.
 module tb_ctdc_trig_prefix;
   import ctdc_pkg::cyc_t;
   import ctdc_trig_pkg::*;
@@ -50,6 +50,17 @@ module tb_ctdc_trig_prefix;
       .apply_i    (apply),
       .front_o    (front),
       .gap_o      (gap)
+  );
+
+  // WIDTH QUALIFIERS
+  width_out_t width;
+
+  ctdc_trig_width u_width (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .front_i(front),
+      .cfg_i  (cfg),
+      .width_o(width)
   );
 
   // PREFIX ALONE
@@ -147,6 +158,24 @@ module tb_ctdc_trig_prefix;
     value.level_a   = random_level();
     value.level_b   = random_level();
     value.level_c   = random_level();
+    value.polarity  = slope_e'($urandom % 3);
+    value.cond      = cond_e'($urandom % 4);
+    value.runt_width = 1'($urandom);
+    value.width_lo  = width_t'($urandom % 40);
+    value.width_hi  = value.width_lo + width_t'($urandom % 60);
+    if ($urandom % 8 == 0) value.width_hi = WidthMax;
+    if ($urandom % 8 == 0) value.width_lo = width_t'(1 + $urandom % 3);
+    // Runt settings need T_A - H_A above T_B, or APPLY refuses them.
+    if (value.mode == ModeRunt) begin
+      int low_a;
+      value.level_b.thresh = sample_t'($urandom % 200);
+      value.level_b.hyst   = sample_t'($urandom % (int'(value.level_b.thresh) + 1));
+      if ($urandom % 2 == 0) value.level_b.hyst = sample_t'($urandom % 3) & value.level_b.thresh;
+      low_a = int'(value.level_b.thresh) + 1 + int'($urandom % (240 - value.level_b.thresh));
+      value.level_a.hyst   = sample_t'($urandom % (256 - low_a));
+      if ($urandom % 2 == 0) value.level_a.hyst = sample_t'($urandom % 3) & sample_t'(255 - low_a);
+      value.level_a.thresh = sample_t'(low_a + int'(value.level_a.hyst));
+    end
     return value;
   endfunction
 
@@ -155,6 +184,8 @@ module tb_ctdc_trig_prefix;
   // crossings and samples exactly at T are frequent.
   int unsigned spread;  // percent of samples drawn from the whole range
   int unsigned toggle;  // percent of words that alternate high and low sample by sample
+  int unsigned calm;  // percent of words that hold one sample throughout
+  int unsigned gap_rate;  // percent of invalid words
 
   function automatic sample_t near_level(level_t level, bit high);
     int value;
@@ -188,6 +219,10 @@ module tb_ctdc_trig_prefix;
       1: level = c.level_b;
       default: level = c.level_c;
     endcase
+    if ($urandom % 100 < calm) begin
+      word = {Lanes{random_sample(c)}};
+      return word;
+    end
     for (int lane = 0; lane < int'(Lanes); lane++) begin
       if (alternate) word[lane] = near_level(level, start_high ^ lane[0]);
       else word[lane] = random_sample(c);
@@ -219,6 +254,85 @@ module tb_ctdc_trig_prefix;
     endcase
   endfunction
 
+  // REFERENCE QUALIFIERS
+  // Pulses and runts followed crossing by crossing, with sample indices counted across words.
+  localparam longint WidthLimit = (longint'(1) << WidthW) - 1;
+
+  longint     model_sample;  // index of lane 0 of the current word
+  longint     model_last_a;  // last crossing of A
+  longint     model_last_b;
+  bit         model_seen_a;
+  bit         model_runt_pos;  // A crossed since the last rise of B
+  bit         model_runt_neg;  // B crossed since the last fall of A
+  width_out_t width_expect_q[$];
+
+  function automatic width_t model_span(longint last, longint now);
+    longint span;
+    span = now - last;
+    if (span > WidthLimit) span = WidthLimit;
+    return width_t'(span);
+  endfunction
+
+  function automatic bit model_meets(width_t span);
+    case (model_cfg.cond)
+      CondBelow: return span < model_cfg.width_lo;
+      CondAbove: return span > model_cfg.width_hi;
+      CondInside: return span >= model_cfg.width_lo && span <= model_cfg.width_hi;
+      default: return span < model_cfg.width_lo || span > model_cfg.width_hi;
+    endcase
+  endfunction
+
+  task automatic model_width(front_t f);
+    width_out_t want;
+    longint     now;
+    bit         pos_end;
+    bit         neg_end;
+    bit         runt;
+    bit         need;  // the width condition applies
+    width_t     span;
+
+    want = '0;
+    runt = model_cfg.mode == ModeRunt;
+    if (f.restart) begin
+      model_seen_a   = 1'b0;
+      model_runt_pos = 1'b1;
+      model_runt_neg = 1'b1;
+    end
+    for (int lane = 0; lane < int'(Lanes); lane++) begin
+      now = model_sample + longint'(lane);
+      if (f.a.rise[lane]) model_runt_pos = 1'b1;
+      else if (f.b.rise[lane]) model_runt_pos = 1'b0;
+      if (f.b.fall[lane]) model_runt_neg = 1'b1;
+      else if (f.a.fall[lane]) model_runt_neg = 1'b0;
+
+      if (runt) begin
+        pos_end = f.b.fall[lane] && !model_runt_pos;
+        neg_end = f.a.rise[lane] && !model_runt_neg;
+        span    = pos_end ? model_span(model_last_b, now) : model_span(model_last_a, now);
+      end else begin
+        pos_end = f.a.fall[lane] && model_seen_a;
+        neg_end = f.a.rise[lane] && model_seen_a;
+        span    = model_span(model_last_a, now);
+      end
+      if (model_cfg.polarity == SlopeRise) neg_end = 1'b0;
+      if (model_cfg.polarity == SlopeFall) pos_end = 1'b0;
+      need = !runt || model_cfg.runt_width;
+      if ((pos_end || neg_end) && (!need || model_meets(span))) begin
+        want.flag[lane]     = 1'b1;
+        want.negative[lane] = neg_end;
+        want.width[lane]    = span;
+      end
+
+      if (f.a.rise[lane] || f.a.fall[lane]) begin
+        model_last_a = now;
+        model_seen_a = 1'b1;
+      end
+      if (f.b.rise[lane] || f.b.fall[lane]) model_last_b = now;
+    end
+    model_sample += longint'(Lanes);
+    width_expect_q.push_back(want);
+  endtask
+
   task automatic model_reset();
     model_cfg         = reset_cfg();
     model_prev_valid  = 1'b0;
@@ -227,6 +341,13 @@ module tb_ctdc_trig_prefix;
     foreach (model_state[lv]) model_state[lv] = 1'b0;
     expect_q.delete();
     gap_q.delete();
+    width_expect_q.delete();
+    model_sample   = 0;
+    model_last_a   = 0;
+    model_last_b   = 0;
+    model_seen_a   = 1'b0;
+    model_runt_pos = 1'b1;
+    model_runt_neg = 1'b1;
   endtask
 
   task automatic model_word(bit valid, cyc_t cycle, word_t [NumCh-1:0] words, bit mark,
@@ -290,6 +411,7 @@ module tb_ctdc_trig_prefix;
     model_prev_known  = 1'b1;
     model_prev_valid  = valid;
     expect_q.push_back(item);
+    model_width(item.value);
   endtask
 
   // CHECKS
@@ -356,8 +478,39 @@ module tb_ctdc_trig_prefix;
   int   apply_wait;  // cycles until a staged set is applied, -1 when none
   int   quiet;  // cycles left until the next APPLY may be staged
 
-  // Output of the word presented three cycles ago, gap of the one presented in the last cycle.
+  int unsigned flags_seen = 0;
+  int unsigned runt_flags = 0;
+  int unsigned negative_flags = 0;
+  int unsigned long_widths = 0;
+  int unsigned width_checks = 0;
+
+  task automatic check_width(width_out_t want);
+    width_checks++;
+    if (width.flag !== want.flag) begin
+      fail($sformatf("width flags %h, model %h", width.flag, want.flag));
+    end
+    for (int lane = 0; lane < int'(Lanes); lane++) begin
+      if (want.flag[lane]) begin
+        flags_seen++;
+        if (model_cfg.mode == ModeRunt) runt_flags++;
+        if (want.negative[lane]) negative_flags++;
+        if (want.width[lane] > width_t'(2 * Lanes)) long_widths++;
+        if (width.negative[lane] !== want.negative[lane]) begin
+          fail($sformatf("lane %0d negative %b, model %b", lane, width.negative[lane],
+                         want.negative[lane]));
+        end
+        if (width.width[lane] !== want.width[lane]) begin
+          fail($sformatf("lane %0d width %0d, model %0d", lane, width.width[lane],
+                         want.width[lane]));
+        end
+      end
+    end
+  endtask
+
+  // Output of the word presented three cycles ago, gap of the one presented in the last cycle,
+  // width flags of the one presented six cycles ago.
   task automatic check_outputs();
+    if (width_expect_q.size() == StQual + 1) check_width(width_expect_q.pop_front());
     if (expect_q.size() == 3) check_front(expect_q.pop_front());
     if (gap_q.size() == 1) begin
       if (gap !== gap_q[0]) fail($sformatf("gap_o %b, model %b", gap, gap_q[0]));
@@ -396,11 +549,13 @@ module tb_ctdc_trig_prefix;
     end
 
     if (word_index % 500 == 0) begin
-      spread = $urandom % 40;
-      toggle = $urandom % 30;
+      spread   = $urandom % 40;
+      toggle   = $urandom % 30;
+      calm     = ($urandom % 2 == 0) ? 0 : $urandom % 95;
+      gap_rate = $urandom % 7;
     end
 
-    valid = ($urandom % 100) >= 6;
+    valid = ($urandom % 100) >= gap_rate;
     if ($urandom % 400 == 0) valid = 1'b0;
     adc_valid = valid;
     adc_cycle = cyc_t'(word_index) + cyc_t'(48'hFFFF_FFFF_F000);
@@ -487,8 +642,10 @@ module tb_ctdc_trig_prefix;
     int unsigned seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    spread = 10;
-    toggle = 10;
+    spread   = 10;
+    toggle   = 10;
+    calm     = 0;
+    gap_rate = 5;
     staged = reset_cfg();
 
     do_reset();
@@ -499,7 +656,7 @@ module tb_ctdc_trig_prefix;
     end
     adc_valid = 1'b0;
     apply     = 1'b0;
-    repeat (3) begin
+    repeat (StQual + 1) begin
       check_outputs();
       @(negedge clk);
     end
@@ -510,6 +667,8 @@ module tb_ctdc_trig_prefix;
              words_checked, rises_seen, falls_seen, lane0_carry_crossings);
     $display("front: %0d restarts by gap, %0d by APPLY, %0d gaps, %0d words with 16 rises of A",
              gap_restarts, apply_restarts, gaps_seen, full_words);
+    $display("width: %0d words checked, %0d flags, %0d of runts, %0d negative, %0d over 64 samples",
+             width_checks, flags_seen, runt_flags, negative_flags, long_widths);
     $display("scan: %0d checks", scan_checks);
 
     if (words_checked < MinWords) fail($sformatf("only %0d words checked", words_checked));
@@ -517,6 +676,10 @@ module tb_ctdc_trig_prefix;
     if (lane0_carry_crossings == 0) fail("no crossing on lane 0 with a carry");
     if (gap_restarts == 0 || apply_restarts == 0) fail("a restart kind was never seen");
     if (full_words == 0) fail("no word with 16 rises");
+    if (width_checks < MinWords) fail($sformatf("only %0d width words checked", width_checks));
+    if (flags_seen == 0 || runt_flags == 0 || negative_flags == 0 || long_widths == 0) begin
+      fail("a kind of width flag was never expected");
+    end
     if (scan_checks != ScanChecks) fail("scan checks cut short");
 
     if (errors == 0) $display("TEST PASSED");
