@@ -5,21 +5,21 @@ module ctdc_trig_front
 #(
     parameter int unsigned NumCh = 4
 ) (
-    input  logic              clk_i,
+    input  logic               clk_i,
     // The assertion macros use rst_ni in disable iff, which lint takes for a synchronous use.
     // verilator lint_off SYNCASYNCNET
-    input  logic              rst_ni,
+    input  logic               rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic              adc_valid_i,
-    input  cyc_t              adc_cycle_i,
-    input  word_t [NumCh-1:0] adc_word_i,
+    input  logic               adc_valid_i,
+    input  cyc_t               adc_cycle_i,
+    input  word_t  [NumCh-1:0] adc_word_i,
     // Only the fields the front reads are used.
     // verilator lint_off UNUSEDSIGNAL
-    input  cfg_t              cfg_i,
+    input  cfg_t               cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic              apply_i,
-    output front_t            front_o,
-    output logic              gap_o
+    input  logic               apply_i,
+    output front_t             front_o,
+    output logic               gap_o
 );
   `include "ctdc_assert.svh"
 
@@ -174,8 +174,8 @@ module ctdc_trig_front
   end
 
   // PREFIX
-  front_t                 front_q;
-  front_t                 front_d;
+  front_t                       front_q;
+  front_t                       front_d;
   level_cross_t [NumLevels-1:0] cross_q;
   lanes_t       [NumLevels-1:0] state;
   lanes_t       [NumLevels-1:0] rise;
@@ -257,8 +257,7 @@ module ctdc_trig_front
 
   for (genvar lv = 0; lv < NumLevels; lv++) begin : gen_check
     `CTDC_ASSERT(CrossOnValid_A, !front_q.valid |-> (cross_q[lv].rise | cross_q[lv].fall) == '0)
-    `CTDC_ASSERT(NoRestartCross_A,
-                 front_q.restart |-> !cross_q[lv].rise[0] && !cross_q[lv].fall[0])
+    `CTDC_ASSERT(NoRestartCross_A, front_q.restart |-> !cross_q[lv].rise[0] && !cross_q[lv].fall[0])
     `CTDC_ASSERT(RiseFallApart_A, (cross_q[lv].rise & cross_q[lv].fall) == '0)
     `CTDC_ASSERT(RiseHigh_A, (cross_q[lv].rise & ~cross_q[lv].state) == '0)
     `CTDC_ASSERT(FallLow_A, (cross_q[lv].fall & cross_q[lv].state) == '0)

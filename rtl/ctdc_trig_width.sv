@@ -39,14 +39,14 @@ module ctdc_trig_width
 
   // Cycle 3: ending crossings and the crossing before each lane
   typedef struct packed {
-    logic               valid;
-    lanes_t             ending;  // ending crossings of the selected polarity
-    lanes_t             negative;
-    lanes_t             use_b;  // positive runt, measured on level B
-    pos_t [Lanes-1:0]   prev;  // last crossing before the lane on the measured level
-    width_t             age_a;  // samples from the last crossing of A to lane 0
-    width_t             age_b;
-    limit_t             limit;
+    logic             valid;
+    lanes_t           ending;    // ending crossings of the selected polarity
+    lanes_t           negative;
+    lanes_t           use_b;     // positive runt, measured on level B
+    pos_t [Lanes-1:0] prev;      // last crossing before the lane on the measured level
+    width_t           age_a;     // samples from the last crossing of A to lane 0
+    width_t           age_b;
+    limit_t           limit;
   } scan_t;
 
   // Cycle 4: widths
@@ -283,9 +283,9 @@ module ctdc_trig_width
   measure_t measure_q;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_width
-    width_t          age;
-    logic [WidthW:0] sum;
-    lane_t           span;
+    width_t            age;
+    logic   [WidthW:0] sum;
+    lane_t             span;
 
     assign age  = scan_q.use_b[lane] ? scan_q.age_b : scan_q.age_a;
     assign sum  = {1'b0, age} + {{(WidthW + 1 - LaneW) {1'b0}}, lane_t'(lane)};
@@ -301,8 +301,7 @@ module ctdc_trig_width
       end
     end
 
-    `CTDC_ASSERT(WidthNoWrap_A,
-                 !scan_q.prev[lane][LaneW] |-> measure_d.width[lane] >= age)
+    `CTDC_ASSERT(WidthNoWrap_A, !scan_q.prev[lane][LaneW] |-> measure_d.width[lane] >= age)
   end
 
   assign measure_d.valid    = scan_q.valid;
@@ -361,8 +360,8 @@ module ctdc_trig_width
   `CTDC_ASSERT_KNOWN(WidthOutKnown_A, width_o)
   `CTDC_ASSERT(FlagOnValid_A, width_o.flag != '0 |-> valid_q)
   `CTDC_ASSERT(AgeNoWrap_A, !last_a[Lanes-1][LaneW] |-> age_a_d >= age_a_in)
-  `CTDC_ASSERT(AgeSaturates_A, age_a_in == WidthMax && !last_a[Lanes-1][LaneW] |->
-                               age_a_d == WidthMax)
+  `CTDC_ASSERT(AgeSaturates_A,
+               age_a_in == WidthMax && !last_a[Lanes-1][LaneW] |-> age_a_d == WidthMax)
   `CTDC_ASSERT(RuntRestartSet_A, front_i.restart |-> runt_pos[0] && runt_neg[0])
 
   `CTDC_COVER(FastRiseLaneZero_C, front_i.valid && front_i.a.rise[0] && front_i.b.rise[0])

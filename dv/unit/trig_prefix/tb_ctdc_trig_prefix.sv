@@ -13,14 +13,15 @@ module tb_ctdc_trig_prefix;
   localparam int unsigned ScanChecks = 20000;
   localparam int unsigned ResetAt = Words / 2;
   localparam int unsigned ApplySpacing = 12;  // cycles the settings stay put after an APPLY
-  localparam int unsigned MaxCycles = Words + ScanChecks + 200;
+  localparam int unsigned SatWords = (1 << (WidthW - LaneW)) + 2;  // one pulse past 2^24 samples
+  localparam int unsigned MaxCycles = Words + SatWords + ScanChecks + 200;
   localparam int unsigned ShortLanes = 7;  // odd lane count for the generic scan
   localparam int unsigned PosW = LaneW + 1;  // found bit and lane index
 
   // CLOCK AND WATCHDOG
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  int   cycles = 0;
+  int   cycles;
 
   initial forever #5 clk = ~clk;
 
@@ -30,13 +31,13 @@ module tb_ctdc_trig_prefix;
   end
 
   // FRONT
-  logic              adc_valid = 1'b0;
-  cyc_t              adc_cycle = '0;
-  word_t [NumCh-1:0] adc_word = '0;
-  cfg_t              cfg;
-  logic              apply = 1'b0;
-  front_t            front;
-  logic              gap;
+  logic               adc_valid = 1'b0;
+  cyc_t               adc_cycle = '0;
+  word_t  [NumCh-1:0] adc_word = '0;
+  cfg_t               cfg;
+  logic               apply = 1'b0;
+  front_t             front;
+  logic               gap;
 
   ctdc_trig_front #(
       .NumCh(NumCh)
@@ -64,17 +65,17 @@ module tb_ctdc_trig_prefix;
   );
 
   // PREFIX ALONE
-  lanes_t                               scan_decide = '0;
-  lanes_t                               scan_value = '0;
-  logic                                 scan_carry = 1'b0;
-  lanes_t                               scan_state;
-  logic   [ShortLanes-1:0]              short_decide = '0;
-  logic   [ShortLanes-1:0][        1:0] short_value = '0;
-  logic   [        1:0]                 short_carry = '0;
-  logic   [ShortLanes-1:0][        1:0] short_state;
-  lanes_t                               pos_decide = '0;
-  logic   [     Lanes-1:0][PosW-1:0]    pos_value;
-  logic   [     Lanes-1:0][PosW-1:0]    pos_state;
+  lanes_t                            scan_decide = '0;
+  lanes_t                            scan_value = '0;
+  logic                              scan_carry = 1'b0;
+  lanes_t                            scan_state;
+  logic   [ShortLanes-1:0]           short_decide = '0;
+  logic   [ShortLanes-1:0][     1:0] short_value = '0;
+  logic   [           1:0]           short_carry = '0;
+  logic   [ShortLanes-1:0][     1:0] short_state;
+  lanes_t                            pos_decide = '0;
+  logic   [     Lanes-1:0][PosW-1:0] pos_value;
+  logic   [     Lanes-1:0][PosW-1:0] pos_state;
 
   ctdc_trig_prefix #(
       .NumLanes(Lanes),
@@ -151,18 +152,18 @@ module tb_ctdc_trig_prefix;
 
   function automatic cfg_t random_cfg();
     cfg_t value;
-    value           = reset_cfg();
-    value.mode      = mode_e'($urandom % 4);
-    value.primary   = src_t'($urandom % NumCh);
-    value.clock_src = src_t'($urandom % NumCh);
-    value.level_a   = random_level();
-    value.level_b   = random_level();
-    value.level_c   = random_level();
-    value.polarity  = slope_e'($urandom % 3);
-    value.cond      = cond_e'($urandom % 4);
+    value            = reset_cfg();
+    value.mode       = mode_e'($urandom % 4);
+    value.primary    = src_t'($urandom % NumCh);
+    value.clock_src  = src_t'($urandom % NumCh);
+    value.level_a    = random_level();
+    value.level_b    = random_level();
+    value.level_c    = random_level();
+    value.polarity   = slope_e'($urandom % 3);
+    value.cond       = cond_e'($urandom % 4);
     value.runt_width = 1'($urandom);
-    value.width_lo  = width_t'($urandom % 40);
-    value.width_hi  = value.width_lo + width_t'($urandom % 60);
+    value.width_lo   = width_t'($urandom % 40);
+    value.width_hi   = value.width_lo + width_t'($urandom % 60);
     if ($urandom % 8 == 0) value.width_hi = WidthMax;
     if ($urandom % 8 == 0) value.width_lo = width_t'(1 + $urandom % 3);
     // Runt settings need T_A - H_A above T_B, or APPLY refuses them.
@@ -171,8 +172,8 @@ module tb_ctdc_trig_prefix;
       value.level_b.thresh = sample_t'($urandom % 200);
       value.level_b.hyst   = sample_t'($urandom % (int'(value.level_b.thresh) + 1));
       if ($urandom % 2 == 0) value.level_b.hyst = sample_t'($urandom % 3) & value.level_b.thresh;
-      low_a = int'(value.level_b.thresh) + 1 + int'($urandom % (240 - value.level_b.thresh));
-      value.level_a.hyst   = sample_t'($urandom % (256 - low_a));
+      low_a = int'(value.level_b.thresh) + 1 + int'($urandom % (240 - int'(value.level_b.thresh)));
+      value.level_a.hyst = sample_t'($urandom % (256 - low_a));
       if ($urandom % 2 == 0) value.level_a.hyst = sample_t'($urandom % 3) & sample_t'(255 - low_a);
       value.level_a.thresh = sample_t'(low_a + int'(value.level_a.hyst));
     end
@@ -264,7 +265,7 @@ module tb_ctdc_trig_prefix;
   bit         model_seen_a;
   bit         model_runt_pos;  // A crossed since the last rise of B
   bit         model_runt_neg;  // B crossed since the last fall of A
-  width_out_t width_expect_q[$];
+  width_out_t width_expect_q                                        [$];
 
   function automatic width_t model_span(longint last, longint now);
     longint span;
@@ -366,8 +367,8 @@ module tb_ctdc_trig_prefix;
     restart = mark || (valid && !model_prev_valid);
     gap_q.push_back(!valid && model_prev_valid);
 
-    primary = words[model_cfg.primary];
-    clock   = words[model_cfg.clock_src];
+    primary                = words[model_cfg.primary];
+    clock                  = words[model_cfg.clock_src];
 
     item.value             = '0;
     item.value.valid       = valid;
@@ -381,7 +382,7 @@ module tb_ctdc_trig_prefix;
     for (int lv = 0; lv < int'(NumLevels); lv++) begin
       level        = model_level(lv);
       level_source = (lv == 2) ? clock : primary;
-      level_out        = '0;
+      level_out    = '0;
       for (int lane = 0; lane < int'(Lanes); lane++) begin
         prior = model_state[lv];
         if (int'(level_source[lane]) >= int'(level.thresh)) begin
@@ -398,7 +399,7 @@ module tb_ctdc_trig_prefix;
           level_out.fall[lane] = !now && prior;
         end
         level_out.state[lane] = now;
-        model_state[lv]   = now;
+        model_state[lv] = now;
       end
       case (lv)
         0: item.value.a = level_out;
@@ -454,7 +455,8 @@ module tb_ctdc_trig_prefix;
       fail($sformatf("restart %b, model %b", front.restart, want.restart));
     end
     if (front.mark !== want.mark) fail($sformatf("mark %b, model %b", front.mark, want.mark));
-    if (front.cycle !== want.cycle) fail($sformatf("cycle %0d, model %0d", front.cycle, want.cycle));
+    if (front.cycle !== want.cycle)
+      fail($sformatf("cycle %0d, model %0d", front.cycle, want.cycle));
     if (front.source !== want.source) fail("source word differs from the model");
     if (item.check_prev && front.source_prev !== want.source_prev) begin
       fail($sformatf("source_prev %0d, model %0d", front.source_prev, want.source_prev));
@@ -475,14 +477,17 @@ module tb_ctdc_trig_prefix;
 
   // FRONT STIMULUS
   cfg_t staged;
-  int   apply_wait;  // cycles until a staged set is applied, -1 when none
-  int   quiet;  // cycles left until the next APPLY may be staged
+  int apply_wait;  // cycles until a staged set is applied, -1 when none
+  int quiet;  // cycles left until the next APPLY may be staged
 
   int unsigned flags_seen = 0;
   int unsigned runt_flags = 0;
   int unsigned negative_flags = 0;
   int unsigned long_widths = 0;
   int unsigned width_checks = 0;
+  int unsigned at_lo_flags = 0;
+  int unsigned at_hi_flags = 0;
+  int unsigned saturated_flags = 0;
 
   task automatic check_width(width_out_t want);
     width_checks++;
@@ -495,13 +500,16 @@ module tb_ctdc_trig_prefix;
         if (model_cfg.mode == ModeRunt) runt_flags++;
         if (want.negative[lane]) negative_flags++;
         if (want.width[lane] > width_t'(2 * Lanes)) long_widths++;
+        if (want.width[lane] == WidthMax) saturated_flags++;
+        if (want.width[lane] == model_cfg.width_lo) at_lo_flags++;
+        if (want.width[lane] == model_cfg.width_hi) at_hi_flags++;
         if (width.negative[lane] !== want.negative[lane]) begin
-          fail($sformatf("lane %0d negative %b, model %b", lane, width.negative[lane],
-                         want.negative[lane]));
+          fail($sformatf(
+               "lane %0d negative %b, model %b", lane, width.negative[lane], want.negative[lane]));
         end
         if (width.width[lane] !== want.width[lane]) begin
-          fail($sformatf("lane %0d width %0d, model %0d", lane, width.width[lane],
-                         want.width[lane]));
+          fail($sformatf("lane %0d width %0d, model %0d", lane, width.width[lane], want.width[lane]
+               ));
         end
       end
     end
@@ -519,9 +527,21 @@ module tb_ctdc_trig_prefix;
     end
   endtask
 
+  cyc_t next_cycle = cyc_t'(48'hFFFF_FFFF_F000);
+
+  task automatic present(bit valid, word_t [NumCh-1:0] words, bit mark);
+    adc_valid = valid;
+    adc_cycle = next_cycle;
+    adc_word  = words;
+    apply     = mark;
+    next_cycle++;
+    model_word(valid, adc_cycle, adc_word, mark, cfg);
+  endtask
+
   task automatic drive_cycle(int unsigned word_index);
-    bit valid;
-    bit mark;
+    bit                valid;
+    bit                mark;
+    word_t [NumCh-1:0] words;
 
     check_outputs();
 
@@ -557,18 +577,45 @@ module tb_ctdc_trig_prefix;
 
     valid = ($urandom % 100) >= gap_rate;
     if ($urandom % 400 == 0) valid = 1'b0;
-    adc_valid = valid;
-    adc_cycle = cyc_t'(word_index) + cyc_t'(48'hFFFF_FFFF_F000);
-    for (int ch = 0; ch < int'(NumCh); ch++) adc_word[ch] = random_word(cfg);
-    apply = mark;
-    model_word(valid, adc_cycle, adc_word, mark, cfg);
+    for (int ch = 0; ch < int'(NumCh); ch++) words[ch] = random_word(cfg);
+    present(valid, words, mark);
+  endtask
+
+  // One positive pulse on level A longer than 2^24 samples, whose width only qualifies when it
+  // saturates.
+
+  task automatic step(bit valid, word_t level_word, bit mark);
+    word_t [NumCh-1:0] words;
+    check_outputs();
+    words = {NumCh{level_word}};
+    present(valid, words, mark);
+    @(negedge clk);
+  endtask
+
+  task automatic saturate();
+    word_t edge_word;
+    repeat (ApplySpacing) step(1'b0, '0, 1'b0);
+    cfg                = reset_cfg();
+    cfg.mode           = ModeWidth;
+    cfg.polarity       = SlopeEither;
+    cfg.cond           = CondAbove;
+    cfg.width_hi       = WidthMax - 1;
+    cfg.level_a.thresh = 8'd128;
+    cfg.level_a.hyst   = 8'd16;
+    step(1'b1, {Lanes{8'd20}}, 1'b1);
+    for (int lane = 0; lane < int'(Lanes); lane++) edge_word[lane] = (lane < 10) ? 8'd20 : 8'd200;
+    step(1'b1, edge_word, 1'b0);
+    for (int unsigned w = 0; w < SatWords; w++) step(1'b1, {Lanes{8'd120 + 8'(w % 60)}}, 1'b0);
+    for (int lane = 0; lane < int'(Lanes); lane++) edge_word[lane] = (lane < 5) ? 8'd200 : 8'd20;
+    step(1'b1, edge_word, 1'b0);
+    repeat (StQual + 1) step(1'b1, {Lanes{8'd20}}, 1'b0);
   endtask
 
   task automatic do_reset();
-    rst_n     = 1'b0;
-    adc_valid = 1'b0;
-    apply     = 1'b0;
-    cfg       = reset_cfg();
+    rst_n      = 1'b0;
+    adc_valid  = 1'b0;
+    apply      = 1'b0;
+    cfg        = reset_cfg();
     apply_wait = -1;
     quiet      = 0;
     model_reset();
@@ -586,10 +633,10 @@ module tb_ctdc_trig_prefix;
   int unsigned scan_checks = 0;
 
   task automatic check_scans();
-    bit                                    held;
-    logic [     1:0]                       held_short;
-    logic [PosW-1:0]                       held_pos;
-    int unsigned                           density;
+    bit                     held;
+    logic        [     1:0] held_short;
+    logic        [PosW-1:0] held_pos;
+    int unsigned            density;
     for (int unsigned n = 0; n < ScanChecks; n++) begin
       case ($urandom % 5)
         0: density = 0;
@@ -611,8 +658,15 @@ module tb_ctdc_trig_prefix;
       for (int lane = 0; lane < int'(Lanes); lane++) begin
         if (scan_decide[lane]) held = scan_value[lane];
         if (scan_state[lane] !== held) begin
-          fail($sformatf("scan lane %0d is %b, loop %b (decide %h value %h carry %b)", lane,
-                         scan_state[lane], held, scan_decide, scan_value, scan_carry));
+          fail($sformatf(
+               "scan lane %0d is %b, loop %b (decide %h value %h carry %b)",
+               lane,
+               scan_state[lane],
+               held,
+               scan_decide,
+               scan_value,
+               scan_carry
+               ));
         end
       end
 
@@ -620,8 +674,13 @@ module tb_ctdc_trig_prefix;
       for (int lane = 0; lane < int'(ShortLanes); lane++) begin
         if (short_decide[lane]) held_short = short_value[lane];
         if (short_state[lane] !== held_short) begin
-          fail($sformatf("%0d-lane scan lane %0d is %0d, loop %0d", ShortLanes, lane,
-                         short_state[lane], held_short));
+          fail($sformatf(
+               "%0d-lane scan lane %0d is %0d, loop %0d",
+               ShortLanes,
+               lane,
+               short_state[lane],
+               held_short
+               ));
         end
       end
 
@@ -629,8 +688,7 @@ module tb_ctdc_trig_prefix;
       for (int lane = 0; lane < int'(Lanes); lane++) begin
         if (pos_decide[lane]) held_pos = {1'b1, lane_t'(lane)};
         if (pos_state[lane] !== held_pos) begin
-          fail($sformatf("position scan lane %0d is %h, loop %h", lane, pos_state[lane],
-                         held_pos));
+          fail($sformatf("position scan lane %0d is %h, loop %h", lane, pos_state[lane], held_pos));
         end
       end
       scan_checks++;
@@ -646,7 +704,7 @@ module tb_ctdc_trig_prefix;
     toggle   = 10;
     calm     = 0;
     gap_rate = 5;
-    staged = reset_cfg();
+    staged   = reset_cfg();
 
     do_reset();
     for (int unsigned w = 0; w < Words; w++) begin
@@ -654,6 +712,7 @@ module tb_ctdc_trig_prefix;
       drive_cycle(w);
       @(negedge clk);
     end
+    saturate();
     adc_valid = 1'b0;
     apply     = 1'b0;
     repeat (StQual + 1) begin
@@ -669,6 +728,8 @@ module tb_ctdc_trig_prefix;
              gap_restarts, apply_restarts, gaps_seen, full_words);
     $display("width: %0d words checked, %0d flags, %0d of runts, %0d negative, %0d over 64 samples",
              width_checks, flags_seen, runt_flags, negative_flags, long_widths);
+    $display("width: %0d flags at LO, %0d at HI, %0d saturated", at_lo_flags, at_hi_flags,
+             saturated_flags);
     $display("scan: %0d checks", scan_checks);
 
     if (words_checked < MinWords) fail($sformatf("only %0d words checked", words_checked));
@@ -680,6 +741,8 @@ module tb_ctdc_trig_prefix;
     if (flags_seen == 0 || runt_flags == 0 || negative_flags == 0 || long_widths == 0) begin
       fail("a kind of width flag was never expected");
     end
+    if (at_lo_flags == 0 || at_hi_flags == 0) fail("no flag with a width at LO or HI");
+    if (saturated_flags != 1) fail($sformatf("%0d saturated pulses, one sent", saturated_flags));
     if (scan_checks != ScanChecks) fail("scan checks cut short");
 
     if (errors == 0) $display("TEST PASSED");
