@@ -64,3 +64,136 @@ regs          APB, ``status_i``, ``gap_i``, ``trig_i``     ``cfg_o``, commands, 
 
 ``gap_o`` is high in the input cycle of an invalid word that follows a valid
 one.
+
+ctdc_trig_prefix
+----------------
+
+The prefix is the scan that the level comparators, the runt flags and the
+previous-crossing search share. Each lane brings a decide bit and a value of
+``ValW`` bits, and the output of a lane is the value of the latest deciding lane
+at or below it, or the carry when no lane up to it decides. A set/clear
+comparator uses ``ValW`` = 1 with decide = set or clear and value = set, so a
+lane that both sets and clears resolves to set. The width unit also runs it with
+the value {1, lane index} and a zero carry, which gives the position of the
+last crossing and a found bit.
+
+The scan is a Kogge-Stone network of log2(``NumLanes``) levels (5 for 32 lanes),
+and each level is one 2:1 mux per lane and bit. The carry enters after the last
+level, through one mux per lane, so a caller that feeds back the value of the
+top lane has a loop of a single mux. The module is combinational. The clock and
+reset ports only time ``PrefixSequential_A``, which compares every output with a
+lane-by-lane loop.
+
+ctdc_trig_front
+---------------
+
+The front captures the ADC words, selects the sources and turns levels A, B and
+C into states and crossings in three register stages.
+
+===== ================ ==========================================================
+Cycle Register         Contents
+===== ================ ==========================================================
+0     input            all ``NumCh`` words, valid, cycle, mark, restart and gap
+1     decision         set and clear bits per lane and level, interpolation source word
+2     front            ``front_o``: states, rises and falls, source word and ``source_prev``
+===== ================ ==========================================================
+
+Restart and gap are formed at capture from ``adc_valid_i``, ``apply_i`` and
+the valid bit of the input register, so ``gap_o`` comes straight from a flop.
+A word is a restart when it is marked or when it is valid and the word before
+it was not. The valid bit resets low, so the first valid word after reset is a
+restart and no gap is reported before it.
+
+In cycle 0 the source muxes pick the primary and clock words, and the
+interpolation source is the clock word in pattern mode. Each level compares
+its word with T and with T - H, giving set (x >= T) and clear (x < T - H) per
+lane. On a restart word lane 0 is forced to decide, with clear = not set, so
+its state comes from the sample alone.
+
+In cycle 1 each level runs the prefix over its decisions. The carry is lane 31
+of the level's state in the front register, which holds the previous word at
+that point, and this is the only loop of the front. A rise is a high state
+after a low one, where the state before lane 0 is the carry. Crossings are then
+cleared on lane 0 of a restart word and on the whole of an invalid word. The
+states of an invalid word are computed as usual but have no meaning, because the
+next valid word is a restart. ``source_prev`` is lane 31 of the source word in
+the front register, so it belongs to the previous cycle's word whether or not
+that word was valid.
+
+The front keeps its own copy of the sources, the three levels and the mode. The
+copy resets to the reset values of the register map and is loaded from ``cfg_i``
+when the marked word is in the input register, and that word already uses
+``cfg_i``.
+
+Storage, all with asynchronous reset:
+
+============ ======================================
+Register     Bits
+============ ======================================
+input        256 x ``NumCh`` + 52
+settings     66
+decision     499
+front        603
+============ ======================================
+
+ctdc_trig_width
+---------------
+
+The width unit takes ``front_i`` in cycle 2 and returns ``width_o`` in cycle
+5. Mode and polarity are applied in the first stage, so the later stages carry
+only the candidate lanes and the width of each.
+
+===== ================ ==========================================================
+Cycle Register         Contents
+===== ================ ==========================================================
+3     scan             ending crossings of the selected polarity, polarity bits,
+                       previous crossing per lane on the measured level, ages of
+                       A and B at lane 0, limits
+4     measure          width per lane (24 bits), ending crossings, polarity, limits
+5     output           ``width_o``: flags, polarity and widths
+===== ================ ==========================================================
+
+Cycle 2 runs four prefixes on the crossings of the word. Two find the last
+crossing of A and of B at or below each lane, and shifting them up one lane
+gives the crossing before each lane. The other two are the runt flags. The
+positive flag is set by a rise of A and cleared by a rise of B, and the negative
+flag is set by a fall of B and cleared by a fall of A. In both a lane with both
+crossings sets the flag. A lane ends a pulse on level A when a crossing of A lies
+before it since the restart (the seen bit or a found previous crossing). It ends
+a runt when the flag after the lane is clear. A positive runt is measured on
+level B, every other event on level A, and the scan register keeps only the
+previous crossing of the level that will be measured.
+
+Cycle 3 forms each width. A found previous crossing gives the lane difference,
+otherwise the age of the measured level plus the lane index, with a 25-bit sum
+saturated at 2^24 - 1. Cycle 4 compares the widths with LO and HI and applies
+the condition. In runt mode without RUNT_WIDTH the condition is skipped.
+Widths and polarity bits of lanes with no flag are left as computed.
+
+Four loops run from word to word, each one step a cycle:
+
+* the age of A and of B: 32 minus the last crossing lane after a word with a
+  crossing, otherwise the age plus 32, saturated (one 25-bit add and a mux),
+* the seen bit of A,
+* the positive and negative runt flags, lane 31 of their prefixes.
+
+A restart word clears the ages and the seen bit and starts both runt flags set,
+the value that cannot end a runt. A seen bit of B is not needed, because a
+positive runt can only end after a rise of B has cleared its flag.
+
+The unit keeps its own copy of the mode, polarity, condition, RUNT_WIDTH, LO and
+HI. The copy is loaded when the marked word is at the unit's input, and the
+limits travel with each word to the compare in cycle 4.
+
+Storage, all with asynchronous reset, as counted after synthesis (the valid bit
+that travels with each word only serves the assertions and is removed):
+
+============ ======================================
+Register     Bits
+============ ======================================
+settings     55
+history      51
+scan         387
+measure      883
+output       832
+============ ======================================
