@@ -255,6 +255,8 @@ module tb_ctdc_trig_prefix;
     endcase
   endfunction
 
+  int unsigned at_threshold = 0;  // valid samples exactly at T
+
   // REFERENCE QUALIFIERS
   // Pulses and runts followed crossing by crossing, with sample indices counted across words.
   localparam longint WidthLimit = (longint'(1) << WidthW) - 1;
@@ -385,6 +387,7 @@ module tb_ctdc_trig_prefix;
       level_out    = '0;
       for (int lane = 0; lane < int'(Lanes); lane++) begin
         prior = model_state[lv];
+        if (valid && level_source[lane] == level.thresh) at_threshold++;
         if (int'(level_source[lane]) >= int'(level.thresh)) begin
           now = 1'b1;
         end else if (int'(level_source[lane]) < int'(level.thresh) - int'(level.hyst)) begin
@@ -420,7 +423,6 @@ module tb_ctdc_trig_prefix;
   int unsigned rises_seen = 0;
   int unsigned falls_seen = 0;
   int unsigned lane0_carry_crossings = 0;
-  int unsigned at_threshold = 0;
   int unsigned gap_restarts = 0;
   int unsigned apply_restarts = 0;
   int unsigned full_words = 0;
@@ -726,6 +728,7 @@ module tb_ctdc_trig_prefix;
              words_checked, rises_seen, falls_seen, lane0_carry_crossings);
     $display("front: %0d restarts by gap, %0d by APPLY, %0d gaps, %0d words with 16 rises of A",
              gap_restarts, apply_restarts, gaps_seen, full_words);
+    $display("front: %0d samples exactly at a threshold", at_threshold);
     $display("width: %0d words checked, %0d flags, %0d of runts, %0d negative, %0d over 64 samples",
              width_checks, flags_seen, runt_flags, negative_flags, long_widths);
     $display("width: %0d flags at LO, %0d at HI, %0d saturated", at_lo_flags, at_hi_flags,
@@ -737,6 +740,7 @@ module tb_ctdc_trig_prefix;
     if (lane0_carry_crossings == 0) fail("no crossing on lane 0 with a carry");
     if (gap_restarts == 0 || apply_restarts == 0) fail("a restart kind was never seen");
     if (full_words == 0) fail("no word with 16 rises");
+    if (at_threshold == 0) fail("no sample exactly at a threshold");
     if (width_checks < MinWords) fail($sformatf("only %0d width words checked", width_checks));
     if (flags_seen == 0 || runt_flags == 0 || negative_flags == 0 || long_widths == 0) begin
       fail("a kind of width flag was never expected");
