@@ -1,0 +1,6 @@
+--timescale 1fs/1fs
++incdir+rtl/include
+rtl/ctdc_pkg.sv
+rtl/ctdc_trig_pkg.sv
+dv/tb/ctdc_trig_adc_bfm.sv
+dv/unit/trig_bfm/tb_ctdc_trig_bfm.sv
