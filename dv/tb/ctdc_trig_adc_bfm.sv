@@ -19,6 +19,7 @@ module ctdc_trig_adc_bfm
   localparam real CodeMax = real'((1 << SampleW) - 1);
   localparam longint unsigned CycleMask = (64'd1 << ctdc_pkg::CycW) - 1;
   localparam real TwoPi = 6.283185307179586;
+  localparam longint HistoryWords = 4;  // points kept behind the next word
 
   typedef struct {
     longint t_fs;
@@ -84,16 +85,25 @@ module ctdc_trig_adc_bfm
     return from.value + (to.value - from.value) * real'(t_fs - from.t_fs) / real'(to.t_fs - from.t_fs);
   endfunction
 
+  // Exact from HistoryWords words before the next word on, where older points are dropped
   function automatic real value_at(int ch, longint t_fs);
-    int last;
+    int low;
+    int high;
+    int middle;
     if (!check_ch(ch)) return 0.0;
     if (points[ch].size() == 0) return 0.0;
     if (t_fs < points[ch][0].t_fs) return points[ch][0].value;
-    last = points[ch].size() - 1;
-    for (int i = 0; i < last; i++) begin
-      if (points[ch][i+1].t_fs > t_fs) return interpolate(points[ch][i], points[ch][i+1], t_fs);
+    high = points[ch].size() - 1;
+    if (t_fs >= points[ch][high].t_fs) return points[ch][high].value;
+
+    // last point at or before t_fs
+    low = 0;
+    while (low < high - 1) begin
+      middle = (low + high) / 2;
+      if (points[ch][middle].t_fs <= t_fs) low = middle;
+      else high = middle;
     end
-    return points[ch][last].value;
+    return interpolate(points[ch][low], points[ch][low+1], t_fs);
   endfunction
 
   // Values are kept as printed in the dump, so the dump rebuilds every sample exactly.
@@ -233,11 +243,19 @@ module ctdc_trig_adc_bfm
     if (count != 0) gaps.push_back(entry);
   endfunction
 
+  // A gap is dropped once its last word has been presented.
   function automatic bit in_gap(longint unsigned cycle);
-    foreach (gaps[i]) begin
-      if (((cycle - gaps[i].first) & CycleMask) < longint'(gaps[i].count)) return 1'b1;
+    longint unsigned offset;
+    bit              hit;
+    hit = 1'b0;
+    for (int i = gaps.size() - 1; i >= 0; i--) begin
+      offset = (cycle - gaps[i].first) & CycleMask;
+      if (offset < longint'(gaps[i].count)) begin
+        hit = 1'b1;
+        if (offset == longint'(gaps[i].count) - 1) gaps.delete(i);
+      end
     end
-    return 1'b0;
+    return hit;
   endfunction
 
   // DUMP
@@ -270,9 +288,6 @@ module ctdc_trig_adc_bfm
   endfunction
 
   // SAMPLING
-  // Points up to HistoryWords words behind the next word are kept, so value_at stays exact there.
-  localparam longint HistoryWords = 4;
-
   function automatic void prune(int ch, longint keep_from_fs);
     while (cursor[ch] > 0 && points[ch][1].t_fs <= keep_from_fs) begin
       void'(points[ch].pop_front());
