@@ -32,17 +32,17 @@ module ctdc_trig_adc_bfm
   } gap_t;
 
   // STATE
-  bit              started = 1'b0;
+  bit started = 1'b0;
   longint unsigned base_cycle_q = 0;
   longint unsigned next_index = 0;  // words presented since start
-  point_t          points[NumCh][$];
-  int              cursor[NumCh];  // segment of the latest sample
-  gap_t            gaps[$];
-  real             noise_rms[NumCh];
+  point_t points[NumCh][$];
+  int cursor[NumCh];  // segment of the latest sample
+  gap_t gaps[$];
+  real noise_rms[NumCh];
   longint unsigned noise_state[NumCh];
-  bit              noise_spare_ok[NumCh];
-  real             noise_spare[NumCh];
-  int              dump_fd = 0;
+  bit noise_spare_ok[NumCh];
+  real noise_spare[NumCh];
+  int dump_fd = 0;
 
   initial begin
     adc_valid_o = 1'b0;
@@ -169,7 +169,8 @@ module ctdc_trig_adc_bfm
   endfunction
 
   // The width must be at least the rise time.
-  function automatic void pulse(int ch, longint t_fs, longint width_fs, real v_top, longint rise_fs);
+  function automatic void pulse(int ch, longint t_fs, longint width_fs, real v_top,
+                                longint rise_fs);
     real v_base;
     if (!check_ch(ch)) return;
     v_base = value_at(ch, t_fs);
@@ -313,11 +314,11 @@ module ctdc_trig_adc_bfm
   endfunction
 
   always @(negedge clk_i) begin
-    longint unsigned       cycle;
-    logic                  valid;
-    word_t           [NumCh-1:0] word;
+    longint unsigned                     cycle;
+    logic                                valid;
+    word_t           [        NumCh-1:0] word;
     logic            [Lanes*SampleW-1:0] text_order;
-    string                 line;
+    string                               line;
     if (started) begin
       cycle = (base_cycle_q + next_index) & CycleMask;
       valid = !in_gap(cycle);

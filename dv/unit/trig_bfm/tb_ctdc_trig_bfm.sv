@@ -32,8 +32,8 @@ module tb_ctdc_trig_bfm;
   } model_point_t;
 
   typedef struct {
-    logic            valid;
-    cyc_t            cycle;
+    logic              valid;
+    cyc_t              cycle;
     word_t [NumCh-1:0] word;
   } capture_t;
 
@@ -63,7 +63,7 @@ module tb_ctdc_trig_bfm;
 
   function automatic void expect_point(int ch, longint t_fs, real value);
     model_point_t entry;
-    entry.t_fs = t_fs;
+    entry.t_fs  = t_fs;
     entry.value = value;
     model[ch].push_back(entry);
   endfunction
@@ -137,8 +137,16 @@ module tb_ctdc_trig_bfm;
       fail($sformatf("word %0d: valid %b, expected %b", distance, word.valid, valid_expected));
     end
     if (lane_time(distance, 0) != u_adc.sample_time(64'(cycle_expected), 0)) begin
-      fail($sformatf("word %0d: sample_time %0d, expected %0d", distance,
-                     u_adc.sample_time(64'(cycle_expected), 0), lane_time(distance, 0)));
+      fail($sformatf(
+           "word %0d: sample_time %0d, expected %0d",
+           distance,
+           u_adc.sample_time(
+               64'(cycle_expected), 0
+           ),
+           lane_time(
+               distance, 0
+           )
+           ));
     end
     for (int ch = 0; ch < NumCh; ch++) begin
       for (int lane = 0; lane < Lanes; lane++) begin
@@ -154,12 +162,28 @@ module tb_ctdc_trig_bfm;
         value = expected_value(ch, t_fs);
         bfm_value = u_adc.value_at(ch, t_fs);
         if (bfm_value - value > 1e-9 || value - bfm_value > 1e-9) begin
-          fail($sformatf("word %0d channel %0d lane %0d: value_at %f, expected %f", distance, ch,
-                         lane, bfm_value, value));
+          fail($sformatf(
+               "word %0d channel %0d lane %0d: value_at %f, expected %f",
+               distance,
+               ch,
+               lane,
+               bfm_value,
+               value
+               ));
         end
         if (!code_ok(code, value)) begin
-          fail($sformatf("word %0d channel %0d lane %0d at %0d fs: code %0d, expected %0d (%f)",
-                         distance, ch, lane, t_fs, code, expected_code(value), value));
+          fail($sformatf(
+               "word %0d channel %0d lane %0d at %0d fs: code %0d, expected %0d (%f)",
+               distance,
+               ch,
+               lane,
+               t_fs,
+               code,
+               expected_code(
+                   value
+               ),
+               value
+               ));
         end
         checked++;
       end
@@ -212,7 +236,9 @@ module tb_ctdc_trig_bfm;
       fail($sformatf("cannot read back %s", path));
       return;
     end
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+        line, fd
+    ) != 0) begin
       fields = $sscanf(line, "%s", key);
       if (key == "base") begin
         fields = $sscanf(line, "base %d %d", number, t_fs);
@@ -227,13 +253,18 @@ module tb_ctdc_trig_bfm;
         end
         if (t_fs < last_t[ch]) fail($sformatf("channel %0d points out of order: %s", ch, line));
         last_t[ch] = t_fs;
-        if (expected_value(ch, t_fs) - value > 1e-6 || value - expected_value(ch, t_fs) > 1e-6)
-        begin
-          fail($sformatf("point off the waveform (%f expected): %s", expected_value(ch, t_fs), line));
+        if (expected_value(
+                ch, t_fs
+            ) - value > 1e-6 || value - expected_value(
+                ch, t_fs
+            ) > 1e-6) begin
+          fail($sformatf("point off the waveform (%f expected): %s", expected_value(ch, t_fs), line
+               ));
         end
         points++;
       end else if (key == "w") begin
-        fields = $sscanf(line, "w %h %d %s %s %s %s", number, valid, hex[0], hex[1], hex[2], hex[3]);
+        fields =
+            $sscanf(line, "w %h %d %s %s %s %s", number, valid, hex[0], hex[1], hex[2], hex[3]);
         if (fields != 2 + NumCh || words >= captured.size()) begin
           fail($sformatf("dump line: %s", line));
           continue;
@@ -243,8 +274,15 @@ module tb_ctdc_trig_bfm;
         end
         for (int i = 0; i < NumCh; i++) begin
           if (hex[i].len() != 64 || hex[i].tolower() != lanes_text(captured[words].word[i])) begin
-            fail($sformatf("dump word %0d channel %0d: %s, expected %s", words, i, hex[i],
-                           lanes_text(captured[words].word[i])));
+            fail($sformatf(
+                 "dump word %0d channel %0d: %s, expected %s",
+                 words,
+                 i,
+                 hex[i],
+                 lanes_text(
+                     captured[words].word[i]
+                 )
+                 ));
           end
         end
         words++;
@@ -254,29 +292,29 @@ module tb_ctdc_trig_bfm;
     end
     $fclose(fd);
     if (base_lines != 1) fail($sformatf("%0d base lines in the dump", base_lines));
-    if (words != captured.size()) fail($sformatf("%0d words dumped, %0d presented", words,
-                                                 captured.size()));
+    if (words != captured.size())
+      fail($sformatf("%0d words dumped, %0d presented", words, captured.size()));
     if (points < 20) fail($sformatf("only %0d points dumped", points));
     $display("dump: %0d words, %0d points read back", words, points);
   endtask
 
   // STIMULUS
   initial begin
-    string  dump_path;
-    int unsigned seed;
-    longint t_ramp;
-    longint t_step;
-    longint t_pulse;
-    longint t_low;
-    longint t_serial;
-    longint bit_start;
-    real    mean;
-    real    rms;
-    real    rms_expected;
-    logic   data_prev;
-    real    levels[8];
-    real    level;
-    int     step_lanes[5] = '{2, 6, 9, 15, 31};
+    string           dump_path;
+    int unsigned     seed;
+    longint          t_ramp;
+    longint          t_step;
+    longint          t_pulse;
+    longint          t_low;
+    longint          t_serial;
+    longint          bit_start;
+    real             mean;
+    real             rms;
+    real             rms_expected;
+    logic            data_prev;
+    real             levels       [8];
+    real             level;
+    int              step_lanes   [5] = '{2, 6, 9, 15, 31};
     longint unsigned step_word;
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -363,10 +401,15 @@ module tb_ctdc_trig_bfm;
     // Clock edges where the definition puts them
     for (int j = 0; j < FrameBits; j++) begin
       bit_start = t_serial + j * BitFs;
-      if (u_adc.value_at(2, bit_start + BitFs / 2) != SerialLo
-          || u_adc.value_at(2, bit_start + BitFs / 2 + SerialRiseFs) != SerialHi
-          || u_adc.value_at(2, bit_start + BitFs) != SerialHi
-          || u_adc.value_at(2, bit_start + BitFs + SerialRiseFs) != SerialLo) begin
+      if (u_adc.value_at(
+              2, bit_start + BitFs / 2
+          ) != SerialLo || u_adc.value_at(
+              2, bit_start + BitFs / 2 + SerialRiseFs
+          ) != SerialHi || u_adc.value_at(
+              2, bit_start + BitFs
+          ) != SerialHi || u_adc.value_at(
+              2, bit_start + BitFs + SerialRiseFs
+          ) != SerialLo) begin
         fail($sformatf("serial clock edges of bit %0d misplaced", j));
       end
       if (u_adc.value_at(3, bit_start + SerialRiseFs) != (Frame[j] ? SerialHi : SerialLo)) begin
@@ -417,7 +460,7 @@ module tb_ctdc_trig_bfm;
     step_word = distance + 2;
     foreach (step_lanes[i]) begin
       t_step = lane_time(step_word, step_lanes[i]);
-      level = (i % 2 == 0) ? 200.0 : 40.0;
+      level  = (i % 2 == 0) ? 200.0 : 40.0;
       expect_point(3, t_step, expected_value(3, t_step));
       expect_point(3, t_step + 1, level);
       u_adc.ramp(3, t_step, level, 0);
