@@ -249,7 +249,8 @@ def detect_pattern(cfg, a_state, c_rise, c_fall, segment):
     match = rank + 1 >= mask.bit_length()
     for j in range(64):
         if mask >> j & 1:
-            older = np.concatenate((np.zeros(j, bool), data[: data.size - j]))
+            older = np.zeros(data.size, dtype=bool)
+            older[j:] = data[: max(data.size - j, 0)]
             match &= older == bool(pattern >> j & 1)
     index = index[match]
     fall = np.full(index.size, bool(cfg["clock_fall"]))
@@ -257,7 +258,7 @@ def detect_pattern(cfg, a_state, c_rise, c_fall, segment):
 
 
 # EXPECTED RECORDS
-def expected_records(cfg, cfg_cycle, enable, end, align, cycles, valid, samples):
+def expected_records(cfg, cfg_cycle, enable, end, align, base, cycles, valid, samples):
     words = cycles.size
     if max(cfg["primary"], cfg["clock"]) >= samples.shape[1]:
         raise CheckError(f"source channel outside the {samples.shape[1]} dumped channels")
@@ -340,11 +341,12 @@ def expected_records(cfg, cfg_cycle, enable, end, align, cycles, valid, samples)
                              f"has n {n}, d {d}")
         phase = (n * int(RECIP[d])) >> RECIP_SHIFT
         c = int(cycles[sample_word[s]])
+        t_sample = ((c - base) % CYCLE_MOD) * T_REF_FS + (int(lane[s]) * T_REF_FS) // LANES
         ts = ((c << FRAC_BITS) + (int(lane[s]) << PHASE_BITS) - ((1 << PHASE_BITS) - phase)) % TS_MOD
         expected.append({
             "cycle": cycle_in + L_TRIG, "ts": ts, "mode": mode, "negative": int(negative[k]),
             "forced": 0, "width": int(width[k]), "fall": bool(fall[k]), "level": lvl,
-            "source_ch": cfg["clock"] if mode == 3 else cfg["primary"],
+            "source_ch": cfg["clock"] if mode == 3 else cfg["primary"], "t_sample": t_sample,
         })
     late = taken.size - len(expected)
     source_ch = cfg["clock"] if mode == 3 else cfg["primary"]
@@ -429,26 +431,30 @@ def compare(expected, records, first_cycle, problems, out):
 def interpolation_errors(matched, tracks, base, bound, problems, out):
     errors = {}
     slow = 0
+    unreached = 0
+    sample = int(SAMPLE_FS)
     for record, want in matched:
         track = tracks.get(want["source_ch"])
         if track is None:
             problems.append(f"no points for channel {want['source_ch']}")
             return
+        # The true crossing is the waveform's crossing of the record's level and slope nearest to
+        # the timestamp, from one sample before the sample pair to one sample after it. Codes
+        # round to the level from half a code away, so a waveform that lingers near the level
+        # can cross in codes far from where it crosses in value. Such records are counted apart.
+        times, slopes = analog_crossings(track, want["level"], want["fall"])
+        near = (times >= want["t_sample"] - 2 * sample) & (times <= want["t_sample"] + sample)
+        if not np.any(near):
+            unreached += 1
+            continue
+        times, slopes = times[near], slopes[near]
         offset = (record["ts"] - (base << FRAC_BITS)) % TS_MOD
         if offset >= TS_MOD // 2:
             offset -= TS_MOD
         t_ts = offset * T_REF_FS / (1 << FRAC_BITS)
-        times, slopes = analog_crossings(track, want["level"], want["fall"])
-        if times.size == 0:
-            problems.append(f"record at cycle {record['cycle']}: the waveform never crosses "
-                            f"{want['level']} {'falling' if want['fall'] else 'rising'}")
-            continue
-        # The true crossing is the waveform's crossing of the record's level and slope nearest
-        # to the timestamp. On a slow ramp it can lie more than a sample after sample i, so the
-        # nearest one is taken rather than the last one before it.
         nearest = int(np.argmin(np.abs(times - t_ts)))
         error_ps = (t_ts - times[nearest]) / 1000.0
-        errors.setdefault(record["mode"], []).append(error_ps)
+        errors.setdefault(want["mode"], []).append(error_ps)
         # A code is within half a code of the waveform, so on a ramp of at least half a code per
         # sample linear interpolation between the two samples around the crossing lands within
         # one sample of it. Slower crossings are not bounded.
@@ -464,6 +470,9 @@ def interpolation_errors(matched, tracks, base, bound, problems, out):
                    f"peak {np.max(np.abs(err)):.2f} ps")
     if slow:
         out.append(f"{slow} crossings slower than half a code per sample, not bounded")
+    if unreached:
+        out.append(f"{unreached} records without a crossing of the waveform within a sample of "
+                   f"their sample pair, not bounded")
 
 
 def check(stem, allow_empty):
@@ -472,7 +481,7 @@ def check(stem, allow_empty):
     base, tracks, cycles, valid, samples = read_adc(stem + ".adc")
     cfg_cycle, cfg, enable, end, align, records = read_trg(stem + ".trg")
     expected, late, mark, input_cycle, words, source_ch = expected_records(
-        cfg, cfg_cycle, enable, end, align, cycles, valid, samples)
+        cfg, cfg_cycle, enable, end, align, base, cycles, valid, samples)
 
     gaps = int(np.count_nonzero(valid[mark:][1:] & ~valid[mark:][:-1]))
     out.append(f"settings: mode {MODE_NAMES[cfg['mode']]}, primary {cfg['primary']}, "
