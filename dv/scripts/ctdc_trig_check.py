@@ -20,6 +20,7 @@ HOLDOFF_MIN = 64
 JUDGE_DELAY = 5  # input cycle to accept unit
 L_TRIG = 14
 MODE_NAMES = ("edge", "width", "runt", "pattern")
+PRINT_MAX = 50
 
 CFG_KEYS = (
     "mode", "edge_slope", "polarity", "cond", "runt_width", "arming", "clock_fall", "primary",
@@ -522,8 +523,10 @@ def main():
         return 1
     for line in out:
         print(line)
-    for line in problems:
+    for line in problems[:PRINT_MAX]:
         print(f"FAIL {line}")
+    if len(problems) > PRINT_MAX:
+        print(f"FAIL {len(problems) - PRINT_MAX} more problems not shown")
     if problems:
         print(f"ctdc_trig_check: FAIL ({len(problems)} problems, first: {problems[0]})")
         return 1

@@ -143,11 +143,12 @@ module ctdc_trig_adc_bfm
     add_point(ch, t_fs, v);
   endfunction
 
+  // A second hold at the same time overrides the first.
   function automatic void hold(int ch, real v);
     int size;
     if (!check_ch(ch)) return;
     size = points[ch].size();
-    if (size == 0) begin
+    if (size == 0 || points[ch][size-1].t_fs == now_fs()) begin
       add_point(ch, now_fs(), v);
       return;
     end
