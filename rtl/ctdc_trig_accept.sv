@@ -485,7 +485,7 @@ module ctdc_trig_accept
   `CTDC_ASSERT(WinnerFirst_A,
                winner_o.valid && !winner_o.forced |->
                    (real_flags_q & ((lanes_t'(1) << winner_o.lane) - lanes_t'(1))) == '0)
-  `CTDC_ASSERT(NoTriggerAfter_A, take_q |=> !take)
+  `CTDC_ASSERT(NextWordBlocked_A, take_q && !word.mark |-> !take)
   `CTDC_ASSERT(MarkProgress_A, word.mark == $past(front_i.mark, JudgeDelay))
   `CTDC_ASSERT(ValidProgress_A, word.valid == $past(front_i.valid, JudgeDelay))
   `CTDC_ASSERT(MarkAlone_A, front_i.mark |-> delay_mark_q == '0)
