@@ -97,18 +97,18 @@ module ctdc_trig_accept
   settings_t settings;
 
   always_comb begin
-    active.mode          = cfg_i.mode;
-    active.edge_slope    = cfg_i.edge_slope;
-    active.arming        = cfg_i.arming;
-    active.clock_fall    = cfg_i.clock_fall;
-    active.high_a        = cfg_i.level_a.thresh;
-    active.low_a         = cfg_i.level_a.thresh - cfg_i.level_a.hyst;
-    active.low_b         = cfg_i.level_b.thresh - cfg_i.level_b.hyst;
-    active.high_c        = cfg_i.level_c.thresh;
-    active.low_c         = cfg_i.level_c.thresh - cfg_i.level_c.hyst;
+    active.mode = cfg_i.mode;
+    active.edge_slope = cfg_i.edge_slope;
+    active.arming = cfg_i.arming;
+    active.clock_fall = cfg_i.clock_fall;
+    active.high_a = cfg_i.level_a.thresh;
+    active.low_a = cfg_i.level_a.thresh - cfg_i.level_a.hyst;
+    active.low_b = cfg_i.level_b.thresh - cfg_i.level_b.hyst;
+    active.high_c = cfg_i.level_c.thresh;
+    active.low_c = cfg_i.level_c.thresh - cfg_i.level_c.hyst;
     active.holdoff_extra = (cfg_i.holdoff < holdoff_t'(HoldoffMin)) ? '0 :
         cfg_i.holdoff - holdoff_t'(HoldoffMin);
-    active.auto_timeout  = cfg_i.auto_timeout;
+    active.auto_timeout = cfg_i.auto_timeout;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -410,7 +410,7 @@ module ctdc_trig_accept
     end
   end
 
-  assign winner_o = winner_q;
+  assign winner_o               = winner_q;
 
   // STATUS
   assign status_o.armed         = armed_q;
@@ -424,18 +424,26 @@ module ctdc_trig_accept
 
   typedef logic [GapW-1:0] gap_t;
 
-  // Position of the last trigger and the holdoff it set, kept until APPLY or ENABLE low.
-  logic     spaced_q;
-  gap_t     since_q;
-  lane_t    last_lane_q;
-  gap_t     last_holdoff_q;
-  logic     single_taken_q;
-  logic     take_q;
-  logic     take_real_q;
-  lanes_t   real_flags_q;
-  lane_t    take_lane;
+  // Position of the last trigger and the holdoff it set, kept until APPLY or ENABLE low. The
+  // count starts at 0 in the cycle after the trigger, so the word judged then is one word later.
+  logic   spaced_q;
+  gap_t   since_q;
+  lane_t  last_lane_q;
+  gap_t   last_holdoff_q;
+  logic   single_taken_q;
+  logic   take_q;
+  logic   take_real_q;
+  lanes_t real_flags_q;
+  lane_t  take_lane;
 
-  assign take_lane = take_real ? first_lane : '0;
+  gap_t   distance;
+  gap_t   holdoff_end;
+  lanes_t below;
+
+  assign take_lane   = take_real ? first_lane : '0;
+  assign distance    = ((since_q + gap_t'(1)) << LaneW) + gap_t'(take_lane);
+  assign holdoff_end = gap_t'(last_lane_q) + last_holdoff_q;
+  assign below       = (lanes_t'(1) << winner_o.lane) - lanes_t'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -469,12 +477,7 @@ module ctdc_trig_accept
     end
   end
 
-  // Since since_q counts cycles after the earlier trigger's word, the new word is since_q + 1
-  // words later.
-  `CTDC_ASSERT(HoldoffSpacing_A,
-               take && spaced_q && !hold_cleared |->
-                   ((since_q + gap_t'(1)) << LaneW) + gap_t'(take_lane)
-                   >= gap_t'(last_lane_q) + last_holdoff_q)
+  `CTDC_ASSERT(HoldoffSpacing_A, take && spaced_q && !hold_cleared |-> distance >= holdoff_end)
   `CTDC_ASSERT(OneTrigger_A, $onehot0(first))
   `CTDC_ASSERT(OneKind_A, !(take_real && take_forced))
   `CTDC_ASSERT(ForcedAlone_A, take_forced |-> (flags & eligible) == '0)
@@ -482,20 +485,18 @@ module ctdc_trig_accept
   `CTDC_ASSERT(RealEligible_A, take_real |-> (first & blocked) == '0 && word.valid && armed)
   `CTDC_ASSERT(WinnerForced_A, winner_o.forced |-> winner_o.valid && !take_real_q)
   `CTDC_ASSERT(WinnerOnTake_A, winner_o.valid == take_q)
-  `CTDC_ASSERT(WinnerFirst_A,
-               winner_o.valid && !winner_o.forced |->
-                   (real_flags_q & ((lanes_t'(1) << winner_o.lane) - lanes_t'(1))) == '0)
+  `CTDC_ASSERT(WinnerFirst_A, winner_o.valid && !winner_o.forced |-> (real_flags_q & below) == '0)
   `CTDC_ASSERT(NextWordBlocked_A, take_q && !word.mark |-> !take)
   `CTDC_ASSERT(MarkProgress_A, word.mark == $past(front_i.mark, JudgeDelay))
   `CTDC_ASSERT(ValidProgress_A, word.valid == $past(front_i.valid, JudgeDelay))
   `CTDC_ASSERT(MarkAlone_A, front_i.mark |-> delay_mark_q == '0)
-  `CTDC_ASSERT(SingleOnce_A, take && settings.arming == ArmSingle && !arm_i && !enable_rise |->
-                                 !single_taken_q)
+  `CTDC_ASSERT(SingleOnce_A,
+               take && settings.arming == ArmSingle && !arm_i && !enable_rise |-> !single_taken_q)
   `CTDC_ASSERT(DisabledIdle_A, !enable_i |-> !take)
   `CTDC_ASSERT(HoldStates_A, !(hold_first_q && hold_rest_q))
 
-  `CTDC_COVER(HoldoffEndsMidWord_C, take_real && hold_rest_q && !remain_wide && remain_q != '0 &&
-                                    !hold_cleared)
+  `CTDC_COVER(HoldoffEndsMidWord_C,
+              take_real && hold_rest_q && !remain_wide && remain_q != '0 && !hold_cleared)
   `CTDC_COVER(TimeoutMeetsReal_C, take_real && timed_out && word_eligible)
   `CTDC_COVER(ForceMeetsReal_C, take_real && force_i)
   `CTDC_COVER(ArmAndTrigger_C, take && arm_i && !armed_q)

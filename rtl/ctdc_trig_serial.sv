@@ -84,9 +84,9 @@ module ctdc_trig_serial
   assign total = scan[LaneW][Lanes-1];
 
   // SCATTER
-  logic        [MaxBits-1:0]            slot_bit_d;
-  lane_t       [MaxBits-1:0]            slot_lane_d;
-  slot_count_t                          slots_d;
+  logic        [MaxBits-1:0] slot_bit_d;
+  lane_t       [MaxBits-1:0] slot_lane_d;
+  slot_count_t               slots_d;
 
   always_comb begin
     slot_bit_d  = '0;
@@ -126,14 +126,14 @@ module ctdc_trig_serial
   end
 
   // WINDOWS
-  pattern_t                   history_q;
-  bit_count_t                 bits_q;
-  pattern_t                   history;
-  bit_count_t                 bits;
-  pattern_t   [MaxBits-1:0]   window;
-  logic       [MaxBits-1:0]   hit;
-  logic       [MaxBits-1:0]   enough;
-  logic       [MaxBits-1:0]   match_d;
+  pattern_t                 history_q;
+  bit_count_t               bits_q;
+  pattern_t                 history;
+  bit_count_t               bits;
+  pattern_t   [MaxBits-1:0] window;
+  logic       [MaxBits-1:0] hit;
+  logic       [MaxBits-1:0] enough;
+  logic       [MaxBits-1:0] match_d;
 
   assign history = restart3_q ? '0 : history_q;
   assign bits    = restart3_q ? '0 : bits_q;
@@ -225,11 +225,11 @@ module ctdc_trig_serial
   // ASSERTIONS
 `ifdef CTDC_ASSERTIONS_ON
   // Clock lanes and marks of the words in flight, and the previous word's bit count.
-  lanes_t     clock3_q;
-  lanes_t     clock4_q;
-  lanes_t     clock5_q;
-  logic [2:0] mark_q;
-  slot_count_t prev_slots_q;
+  lanes_t            clock3_q;
+  lanes_t            clock4_q;
+  lanes_t            clock5_q;
+  logic        [2:0] mark_q;
+  slot_count_t       prev_slots_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -258,8 +258,7 @@ module ctdc_trig_serial
 
   `CTDC_COVER(FullWord_C, valid3_q && slots_q == slot_count_t'(MaxBits))
   `CTDC_COVER(MatchLastSlot_C, match_d[MaxBits-1])
-  `CTDC_COVER(MatchAcrossWords_C,
-              |(match_d & ~enough_within(need_q, prev_slots_q)))
+  `CTDC_COVER(MatchAcrossWords_C, |(match_d & ~enough_within(need_q, prev_slots_q)))
   `CTDC_COVER(MatchTooFewBits_C, |(hit & ~enough & slot_mask(slots_q)))
 
   // Slots whose match needs bits from below the previous word.

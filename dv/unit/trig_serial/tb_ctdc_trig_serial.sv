@@ -63,12 +63,12 @@ module tb_ctdc_trig_serial;
 
   // REFERENCE MODEL
   // Settings as the unit should see them, loaded at the marked word.
-  logic        [63:0] model_pattern;
-  logic        [63:0] model_mask;
-  logic               model_clock_fall;
-  int                 model_need;
-  logic        [63:0] model_history;
-  int                 model_bits;
+  logic [63:0] model_pattern;
+  logic [63:0] model_mask;
+  logic        model_clock_fall;
+  int          model_need;
+  logic [63:0] model_history;
+  int          model_bits;
 
   function automatic int highest_bit_plus_one(logic [63:0] mask);
     for (int b = 63; b >= 0; b--) begin
@@ -81,9 +81,9 @@ module tb_ctdc_trig_serial;
 
   // Shifts in one bit per clock crossing, lane by lane, and flags every crossing that matches.
   function automatic lanes_t model_word(front_t word);
-    lanes_t      expect_lanes;
-    logic        clock_bit;
-    int          taken;
+    lanes_t expect_lanes;
+    logic   clock_bit;
+    int     taken;
     expect_lanes = '0;
     taken        = 0;
     if (word.restart) begin
@@ -117,18 +117,18 @@ module tb_ctdc_trig_serial;
 
   // STIMULUS STATE
 
-  logic        clock_state;  // level C state after the last sample
-  logic        prev_valid;
-  int          density;  // percent chance that level C changes on a sample
-  bit          replay;  // data bits follow the pattern, from its oldest masked bit down
-  int          replay_bit;
-  int          flip_percent;
-  int          invalid_percent;
-  int          restart_percent;
-  int          mark_wait;  // words until the mark, -1 when none is pending
-  int          cool;  // words before the next settings change
-  cfg_t        pending_cfg;
-  lanes_t      expect_q[$];
+  logic   clock_state;  // level C state after the last sample
+  logic   prev_valid;
+  int     density;  // percent chance that level C changes on a sample
+  bit     replay;  // data bits follow the pattern, from its oldest masked bit down
+  int     replay_bit;
+  int     flip_percent;
+  int     invalid_percent;
+  int     restart_percent;
+  int     mark_wait;  // words until the mark, -1 when none is pending
+  int     cool;  // words before the next settings change
+  cfg_t   pending_cfg;
+  lanes_t expect_q                                                                 [$];
 
   function automatic cfg_t random_cfg();
     cfg_t        next;
@@ -163,7 +163,9 @@ module tb_ctdc_trig_serial;
 
   // A new settings epoch also draws the shape of the signal.
   task automatic draw_shape();
-    case (rnd_range(0, 4))
+    case (rnd_range(
+        0, 4
+    ))
       0: density = 100;
       1: density = rnd_range(70, 100);
       2: density = rnd_range(20, 70);
@@ -183,14 +185,14 @@ module tb_ctdc_trig_serial;
     lanes_t clock_lanes;
     int     crossings;
 
-    word        = '0;
-    word.cycle  = '0;
-    word.cycle  = {rnd(), rnd()};
-    word.b      = {rnd(), rnd(), rnd()};
-    word.source = {rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()};
+    word             = '0;
+    word.cycle       = '0;
+    word.cycle       = {rnd(), rnd()};
+    word.b           = {rnd(), rnd(), rnd()};
+    word.source      = {rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()};
     word.source_prev = sample_t'(rnd());
-    word.valid  = !chance(invalid_percent);
-    word.restart = word.valid && (!prev_valid || chance(restart_percent));
+    word.valid       = !chance(invalid_percent);
+    word.restart     = word.valid && (!prev_valid || chance(restart_percent));
 
     // Mark and settings change
     if (mark_wait == 0) begin
@@ -210,7 +212,7 @@ module tb_ctdc_trig_serial;
     prev = clock_state;
     for (int l = 0; l < int'(Lanes); l++) begin
       if (l == 0 && word.restart) begin
-        state = rnd()[0];
+        state = rnd() [0];
       end else begin
         state = chance(density) ? !prev : prev;
       end
@@ -282,16 +284,16 @@ module tb_ctdc_trig_serial;
       rng_state = 1;
     end
 
-    match_count            = 0;
+    match_count      = 0;
     spanning_count   = 0;
     suppressed_count = 0;
-    full_words         = 0;
-    words_checked      = 0;
-    errors             = 0;
-    clock_state        = 1'b0;
-    front              = '0;
-    cfg                = '0;
-    rst_n              = 1'b0;
+    full_words       = 0;
+    words_checked    = 0;
+    errors           = 0;
+    clock_state      = 1'b0;
+    front            = '0;
+    cfg              = '0;
+    rst_n            = 1'b0;
     reset_model(Latency);
     draw_shape();
     repeat (4) @(negedge clk);
@@ -334,8 +336,10 @@ module tb_ctdc_trig_serial;
       check_output();
     end
 
-    $display("words checked %0d, matches %0d, across words %0d, held back by the bit count %0d, words with 16 clock crossings %0d",
-             words_checked, match_count, spanning_count, suppressed_count, full_words);
+    $display("words checked %0d, matches %0d, across words %0d", words_checked, match_count,
+             spanning_count);
+    $display("held back by the bit count %0d, words with 16 clock crossings %0d", suppressed_count,
+             full_words);
     if (match_count == 0 || spanning_count == 0 || suppressed_count == 0 || full_words == 0) begin
       $display("stimulus missed a corner case");
       errors++;
