@@ -176,7 +176,7 @@ module ctdc_trig_accept
   logic     remain_wide;
 
   assign hold_cleared = word.mark || !enable_i;
-  assign remain_wide  = remain_q >= holdoff_t'(Lanes);
+  assign remain_wide  = |remain_q[HoldoffW-1:LaneW];
 
   always_comb begin
     blocked = '0;
