@@ -25,13 +25,6 @@ module ctdc_trig_accept
 
   localparam int unsigned JudgeDelay = StQual - StFront;
 
-  // Reset values of LEVEL_A to LEVEL_C, HOLDOFF and AUTO_TIMEOUT, which are also the active set
-  // until the first APPLY
-  localparam sample_t ResetThreshA = 8'h80;
-  localparam sample_t ResetThreshB = 8'h40;
-  localparam sample_t ResetThreshC = 8'h80;
-  localparam auto_t ResetAutoTimeout = 32'h0001_0000;
-
   typedef struct packed {
     logic    valid;
     logic    mark;
@@ -92,37 +85,35 @@ module ctdc_trig_accept
   end
 
   // SETTINGS COPY
+  // Each unit reads only some fields of the set.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic settings_t settings_of(cfg_t cfg);
+    settings_t result;
+    result.mode = cfg.mode;
+    result.edge_slope = cfg.edge_slope;
+    result.arming = cfg.arming;
+    result.clock_fall = cfg.clock_fall;
+    result.high_a = cfg.level_a.thresh;
+    result.low_a = cfg.level_a.thresh - cfg.level_a.hyst;
+    result.low_b = cfg.level_b.thresh - cfg.level_b.hyst;
+    result.high_c = cfg.level_c.thresh;
+    result.low_c = cfg.level_c.thresh - cfg.level_c.hyst;
+    result.holdoff_extra = (cfg.holdoff < holdoff_t'(HoldoffMin)) ? '0 :
+        cfg.holdoff - holdoff_t'(HoldoffMin);
+    result.auto_timeout = cfg.auto_timeout;
+    return result;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   settings_t active;
   settings_t copy_q;
   settings_t settings;
 
-  always_comb begin
-    active.mode = cfg_i.mode;
-    active.edge_slope = cfg_i.edge_slope;
-    active.arming = cfg_i.arming;
-    active.clock_fall = cfg_i.clock_fall;
-    active.high_a = cfg_i.level_a.thresh;
-    active.low_a = cfg_i.level_a.thresh - cfg_i.level_a.hyst;
-    active.low_b = cfg_i.level_b.thresh - cfg_i.level_b.hyst;
-    active.high_c = cfg_i.level_c.thresh;
-    active.low_c = cfg_i.level_c.thresh - cfg_i.level_c.hyst;
-    active.holdoff_extra = (cfg_i.holdoff < holdoff_t'(HoldoffMin)) ? '0 :
-        cfg_i.holdoff - holdoff_t'(HoldoffMin);
-    active.auto_timeout = cfg_i.auto_timeout;
-  end
+  assign active = settings_of(cfg_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      copy_q              <= '0;
-      copy_q.mode         <= ModeEdge;
-      copy_q.edge_slope   <= SlopeRise;
-      copy_q.arming       <= ArmNormal;
-      copy_q.high_a       <= ResetThreshA;
-      copy_q.low_a        <= ResetThreshA;
-      copy_q.low_b        <= ResetThreshB;
-      copy_q.high_c       <= ResetThreshC;
-      copy_q.low_c        <= ResetThreshC;
-      copy_q.auto_timeout <= ResetAutoTimeout;
+      copy_q <= settings_of(CfgReset);
     end else if (word.mark) begin
       copy_q <= active;
     end

@@ -66,34 +66,31 @@ module ctdc_trig_front
   assign gap_o = gap_q;
 
   // SETTINGS COPY
-  // Reset values of the active set, as in the register map.
-  localparam front_cfg_t CfgReset = '{
-      mode: ModeEdge,
-      primary: '0,
-      clock_src: '0,
-      level_a: '{hyst: '0, thresh: sample_t'(8'h80)},
-      level_b: '{hyst: '0, thresh: sample_t'(8'h40)},
-      level_c: '{hyst: '0, thresh: sample_t'(8'h80)}
-  };
+  // Each unit reads only some fields of the set.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic front_cfg_t front_cfg(cfg_t cfg);
+    return '{
+        mode: cfg.mode,
+        primary: cfg.primary,
+        clock_src: cfg.clock_src,
+        level_a: cfg.level_a,
+        level_b: cfg.level_b,
+        level_c: cfg.level_c
+    };
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   front_cfg_t cfg_active;
   front_cfg_t copy_q;
   front_cfg_t cfg_use;
 
-  assign cfg_active = '{
-          mode: cfg_i.mode,
-          primary: cfg_i.primary,
-          clock_src: cfg_i.clock_src,
-          level_a: cfg_i.level_a,
-          level_b: cfg_i.level_b,
-          level_c: cfg_i.level_c
-      };
+  assign cfg_active = front_cfg(cfg_i);
 
   assign cfg_use = mark_q ? cfg_active : copy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      copy_q <= CfgReset;
+      copy_q <= front_cfg(CfgReset);
     end else if (mark_q) begin
       copy_q <= cfg_active;
     end

@@ -1,9 +1,7 @@
 // Widths, stage numbers, register map and records of the digital trigger engine.
 package ctdc_trig_pkg;
 
-  import ctdc_pkg::CycW;
   import ctdc_pkg::FracW;
-  import ctdc_pkg::TsW;
   import ctdc_pkg::cyc_t;
   import ctdc_pkg::ts_t;
 
@@ -177,6 +175,28 @@ package ctdc_trig_pkg;
     pattern_t pattern;
     pattern_t mask;
   } cfg_t;
+
+  // Reset values of the register map, which are also the active set until the first APPLY
+  localparam cfg_t CfgReset = '{
+      mode: ModeEdge,
+      edge_slope: SlopeRise,
+      polarity: SlopeRise,
+      cond: CondBelow,
+      runt_width: 1'b0,
+      arming: ArmNormal,
+      clock_fall: 1'b0,
+      primary: '0,
+      clock_src: '0,
+      level_a: '{hyst: '0, thresh: sample_t'(8'h80)},
+      level_b: '{hyst: '0, thresh: sample_t'(8'h40)},
+      level_c: '{hyst: '0, thresh: sample_t'(8'h80)},
+      width_lo: '0,
+      width_hi: WidthMax,
+      holdoff: holdoff_t'(HoldoffMin),
+      auto_timeout: auto_t'(32'h0001_0000),
+      pattern: '0,
+      mask: '0
+  };
 
   // Field positions of MODE
   localparam int unsigned ModeLsb = 0;

@@ -112,15 +112,15 @@ module ctdc_trig_regs
   localparam stage_t StageReset = '{
       mode: '0,
       source: '0,
-      level_a: '{hyst: '0, thresh: 8'h80},
-      level_b: '{hyst: '0, thresh: 8'h40},
-      level_c: '{hyst: '0, thresh: 8'h80},
-      width_lo: '0,
-      width_hi: '1,
-      holdoff: holdoff_t'(HoldoffMin),
-      auto_timeout: auto_t'(32'h0001_0000),
-      pattern: '0,
-      mask: '0
+      level_a: CfgReset.level_a,
+      level_b: CfgReset.level_b,
+      level_c: CfgReset.level_c,
+      width_lo: CfgReset.width_lo,
+      width_hi: CfgReset.width_hi,
+      holdoff: CfgReset.holdoff,
+      auto_timeout: CfgReset.auto_timeout,
+      pattern: CfgReset.pattern,
+      mask: CfgReset.mask
   };
 
   function automatic sel_e decode(logic [WordW-1:0] word);
@@ -182,7 +182,10 @@ module ctdc_trig_regs
     return cfg;
   endfunction
 
-  localparam cfg_t CfgReset = to_active(StageReset);
+  // MODE and SOURCE reset to zero, which decodes to the reset modes and sources.
+  if (to_active(StageReset) != CfgReset) begin : gen_bad_reset
+    $error("staging reset values do not decode to the active set's reset values");
+  end
 
   // APB ACCESS REGISTER
   // The setup phase is registered and decoded in the first access cycle. A master whose setup

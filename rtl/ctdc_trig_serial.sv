@@ -33,10 +33,10 @@ module ctdc_trig_serial
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clock_fall_q <= 1'b0;
-      pattern_q    <= '0;
-      mask_q       <= '0;
-      need_q       <= '0;
+      clock_fall_q <= CfgReset.clock_fall;
+      pattern_q    <= CfgReset.pattern;
+      mask_q       <= CfgReset.mask;
+      need_q       <= bits_needed(CfgReset.mask);
     end else if (front_i.mark) begin
       clock_fall_q <= cfg_i.clock_fall;
       pattern_q    <= cfg_i.pattern;

@@ -59,34 +59,31 @@ module ctdc_trig_width
   } measure_t;
 
   // SETTINGS COPY
-  // Reset values of the active set, as in the register map.
-  localparam width_cfg_t CfgReset = '{
-      mode: ModeEdge,
-      polarity: SlopeRise,
-      cond: CondBelow,
-      runt_width: 1'b0,
-      width_lo: '0,
-      width_hi: WidthMax
-  };
+  // Each unit reads only some fields of the set.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic width_cfg_t width_cfg(cfg_t cfg);
+    return '{
+        mode: cfg.mode,
+        polarity: cfg.polarity,
+        cond: cfg.cond,
+        runt_width: cfg.runt_width,
+        width_lo: cfg.width_lo,
+        width_hi: cfg.width_hi
+    };
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   width_cfg_t cfg_active;
   width_cfg_t copy_q;
   width_cfg_t cfg_use;
 
-  assign cfg_active = '{
-          mode: cfg_i.mode,
-          polarity: cfg_i.polarity,
-          cond: cfg_i.cond,
-          runt_width: cfg_i.runt_width,
-          width_lo: cfg_i.width_lo,
-          width_hi: cfg_i.width_hi
-      };
+  assign cfg_active = width_cfg(cfg_i);
 
   assign cfg_use = front_i.mark ? cfg_active : copy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      copy_q <= CfgReset;
+      copy_q <= width_cfg(CfgReset);
     end else if (front_i.mark) begin
       copy_q <= cfg_active;
     end
