@@ -7,12 +7,17 @@ RTL_F      := rtl/ctdc.f
 TOP        := ctdc_top
 LARGE      := -GNumCh=8 -GNumEng=2
 SMALL      := -GNumCh=2 -GNumEng=1
+TRIG_F     := rtl/ctdc_trig.f
+TRIG_TOP   := ctdc_trig_top
 VLT_WAIVE  := rtl/lint/ctdc.vlt
 export TMPDIR := /tmp
 
 .PHONY: all ci lint elab test test-long coverage formal mutants mutants-draw synth pnr gate clean
 
 all: lint elab test
+
+# Run lists of the per-landing regression: the TDC's, then the trigger engine's.
+RUN_LISTS  := dv/tests/regress.list dv/tests/regress_b.list dv/tests/trig_unit.list
 
 # Units whose own tests pass take part in the mutant run.
 MUTANT_UNITS ?= ingress,lut,drift,merge,hist,cdf,seq
@@ -29,6 +34,11 @@ lint:
 	verilator --lint-only -Wall $(VLT_WAIVE) -f $(RTL_F) --top-module $(TOP) $(SMALL)
 	slang -f $(RTL_F) --top $(TOP) -G NumCh=8 -G NumEng=2 --error-limit=50 -Weverything
 	slang -f $(RTL_F) --top $(TOP) -G NumCh=2 -G NumEng=1 --error-limit=50 -Weverything
+	verilator --lint-only -Wall $(VLT_WAIVE) -f $(TRIG_F) --top-module $(TRIG_TOP) -GNumCh=4
+	verilator --lint-only -Wall $(VLT_WAIVE) -f $(TRIG_F) --top-module $(TRIG_TOP) -GNumCh=2
+	slang -f $(TRIG_F) --top $(TRIG_TOP) -G NumCh=4 --error-limit=50 -Weverything
+	slang -f $(TRIG_F) --top $(TRIG_TOP) -G NumCh=2 --error-limit=50 -Weverything
+	python3 scripts/ctdc_trig_recip.py --check
 
 # ELABORATION CHECKS
 elab:
@@ -36,14 +46,14 @@ elab:
 
 # SIMULATION
 test:
-	bash scripts/regress.sh $(if $(filter 1,$(COVERAGE)),--coverage) $(BUILD)/sim dv/tests/regress.list dv/tests/regress_b.list
+	bash scripts/regress.sh $(if $(filter 1,$(COVERAGE)),--coverage) $(BUILD)/sim $(RUN_LISTS)
 
 test-long:
 	RUN_TIMEOUT=4000 bash scripts/regress.sh $(BUILD)/sim-long dv/tests/regress_long.list
 
 # COVERAGE
 coverage:
-	bash scripts/regress.sh --coverage $(BUILD)/coverage dv/tests/regress.list dv/tests/regress_b.list
+	bash scripts/regress.sh --coverage $(BUILD)/coverage $(RUN_LISTS)
 
 # FORMAL
 formal:

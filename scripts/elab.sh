@@ -1,16 +1,26 @@
 #!/usr/bin/env bash
-# Yosys elaboration of both builds: no latch, no combinational loop, no undriven or multiply driven net.
+# Yosys elaboration of every build: no latch, no combinational loop, no undriven or multiply driven net.
 set -euo pipefail
 out=${1:-build/elab}
 mkdir -p "$out"
 status=0
-for build in "8 2" "2 1"; do
+# name, file list, top, parameters
+builds=(
+  "ch8 rtl/ctdc.f ctdc_top -G NumCh=8 -G NumEng=2"
+  "ch2 rtl/ctdc.f ctdc_top -G NumCh=2 -G NumEng=1"
+  "trig4 rtl/ctdc_trig.f ctdc_trig_top -G NumCh=4"
+  "trig2 rtl/ctdc_trig.f ctdc_trig_top -G NumCh=2"
+)
+for build in "${builds[@]}"; do
   set -- $build
-  name="ch$1"
+  name=$1
+  list=$2
+  top=$3
+  shift 3
   log="$out/$name.log"
   if ! yosys -l "$log" -q -p "
-      read_slang -f rtl/ctdc.f --top ctdc_top -G NumCh=$1 -G NumEng=$2 -D SYNTHESIS;
-      hierarchy -check -top ctdc_top;
+      read_slang -f $list --top $top $* -D SYNTHESIS;
+      hierarchy -check -top $top;
       proc;
       flatten;
       opt_clean;
