@@ -206,7 +206,8 @@ Holdoff. A trigger with reference sample i in the word of input cycle w
 blocks every sample before sample i + max(HOLDOFF, 64), counted on from lane
 0 of word w at 32 samples per cycle. Gaps count as time. The word after a
 trigger is therefore always blocked, and in the word where the holdoff ends
-the lanes from the end position on are eligible. HOLDOFF below 64 is applied
+the lanes from the end position on are eligible. APPLY ends a holdoff at the
+marked word, even when that word follows the trigger. HOLDOFF below 64 is applied
 as 64 and reads back as written. STATUS.HOLDOFF is set while a holdoff
 blocks the word being judged or a later one.
 
@@ -375,6 +376,6 @@ Latency and throughput
 Every cycle takes one word per channel, and nothing stalls. A trigger whose
 reference sample lies in the word of input cycle w (forced ones included) is
 on ``trig_o`` in cycle w + 14. Two records are at least two cycles apart
-because the word after a trigger is always blocked. Between two APPLY
+because the word after a trigger is blocked, unless APPLY marks that word. Between two APPLY
 commands and away from time base steps of ``adc_cycle_i``, the timestamps of
 successive records increase.
