@@ -32,6 +32,9 @@ endif
 ifeq ($(UNIT),ctdc_trig_top)
   param_names            =
   param_trig             = $(trig_NumCh)
+  # Yosys turns the 256 x 28 reciprocal table into a read-only memory and maps it to gates.
+  # It holds constants, not state, so the RAM size limit does not apply to it.
+  export SYNTH_MEMORY_MAX_BITS = 8192
 endif
 
 export DESIGN_NAME       = $(UNIT)
