@@ -3,12 +3,29 @@
 // SHARED CHECKS
 // A check that a proof also reads is an immediate assertion there, so that the induction assumes
 // each one in its own step.
-`ifdef SYNTHESIS
+`ifdef CTDC_CHECK_HELD
+// A proof split by property also assumes every check as it was one cycle back.
+`define CTDC_CHECK(name, expr) \
+  always_comb if (rst_ni) name : assert (expr); \
+  if (1'b1) begin : gen_``name \
+    logic held_q; \
+    always_ff @(posedge clk_i) held_q <= !rst_ni || (expr); \
+    always_comb if (rst_ni) Held_M : assume (held_q); \
+  end
+`elsif SYNTHESIS
 `define CTDC_CHECK(name, expr) always_comb if (rst_ni) name : assert (expr);
 `else
 `define CTDC_CHECK(name, expr) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) (expr)) \
     else $error("%m: %s failed", `"name`");
+`endif
+
+// A proof that cuts a checked signal takes the check as given, so it becomes an assumption.
+`ifdef SYNTHESIS
+`define CTDC_GIVEN(name, expr) always_comb if (rst_ni) name : assume (expr);
+`else
+`define CTDC_GIVEN(name, expr) \
+  name : assume property (@(posedge clk_i) disable iff (!rst_ni) (expr));
 `endif
 
 // HOLDOFF REFERENCE
@@ -495,6 +512,7 @@ module ctdc_merge_stream_check
 #(
     parameter int unsigned NumCh = 8,
     parameter bit CheckOrder = 1'b0,
+    parameter bit GroupGiven = 1'b0,
     localparam int unsigned NumBanks = NumCh + 1,
     localparam int unsigned SlotW = $clog2(MaxMarks + NumCh + 1)
 ) (
@@ -657,10 +675,27 @@ module ctdc_merge_stream_check
     end
   end
 
-  `CTDC_CHECK(GroupInBase_A, group_ok)
+  // The epoch start only moves when a rebase lands, and cycles_q restarts from 0 there.
+  ts_t  prev_start_q;
+  logic start_held;
+
+  always_ff @(posedge clk_i) begin
+    prev_start_q <= cur_start;
+  end
+
+  assign start_held = cycles_q == '0 || cur_start == prev_start_q;
+
+  if (GroupGiven) begin : gen_group_given
+    `CTDC_GIVEN(GroupInBase_M, group_ok)
+    `CTDC_GIVEN(MarkSlotEmpty_M, state_i != RebaseMark || !group_i[0].valid)
+    `CTDC_GIVEN(EpochStartHeld_M, start_held)
+  end else begin : gen_group_check
+    `CTDC_CHECK(GroupInBase_A, group_ok)
+    `CTDC_CHECK(MarkSlotEmpty_A, state_i != RebaseMark || !group_i[0].valid)
+    `CTDC_CHECK(EpochStartHeld_A, start_held)
+  end
   `CTDC_CHECK(EpochWithMarker_A, old_epoch_q == (state_i inside {RebaseMark, RebaseWait}))
   `CTDC_CHECK(RebasePendingWait_A, rebase_valid_i == (state_i == RebaseWait))
-  `CTDC_CHECK(MarkSlotEmpty_A, state_i != RebaseMark || !group_i[0].valid)
   `CTDC_CHECK(PostWithRebase_A, !post_valid_i || rebase_valid_i)
   if (CheckOrder) begin : gen_order_support
     `CTDC_CHECK(LastBeforeBase_A,

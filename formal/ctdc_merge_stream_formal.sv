@@ -76,7 +76,7 @@ module ctdc_merge_stream_formal
   end
 
   always_comb begin
-    assume (rst_ni == started_q);
+    ResetFirst_M : assume (rst_ni == started_q);
   end
 
   // INPUT CONTRACT
@@ -86,11 +86,13 @@ module ctdc_merge_stream_formal
   always_comb begin
     for (int unsigned x = 0; x < NumCh; x++) begin
       for (int unsigned y = x + 1; y < NumCh; y++) begin
+        LaneOwnChannel_M :
         assume (!(lane_i[x].valid && lane_i[y].valid && lane_i[x].ch == lane_i[y].ch));
       end
     end
     if (rst_ni) begin
-      assume (u_check.cycles_q != '1);
+      EpochShort_M : assume (u_check.cycles_q != '1);
+      LostUnsaturated_M :
       assume (!u_dut.u_fifo.pre_lost_q[LostW-1] && !u_dut.u_fifo.post_lost_q[LostW-1]);
     end
   end
@@ -102,8 +104,8 @@ module ctdc_merge_stream_formal
       if (rst_ni) begin
         for (int unsigned x = 1; x < NumCh; x++) begin
           if (u_dut.pad_in[p][x].valid) begin
-            assert (u_dut.pad_in[p][x-1].valid);
-            assert (u_dut.pad_in[p][x-1].frac <= u_dut.pad_in[p][x].frac);
+            PadPacked_A : assert (u_dut.pad_in[p][x-1].valid);
+            PadOrdered_A : assert (u_dut.pad_in[p][x-1].frac <= u_dut.pad_in[p][x].frac);
           end
         end
       end
@@ -128,24 +130,27 @@ module ctdc_merge_stream_formal
 
   always_comb begin
     if (rst_ni) begin
-      assert (u_dut.group_size_q == tp_count);
+      GroupSizeCount_A : assert (u_dut.group_size_q == tp_count);
+      BaseLessBelow_A :
       assert (u_dut.base_less_q[CycW-1:0] == u_dut.base_q[CycW-1:0] - cyc_t'(1));
-      assert (u_dut.base_q[CycW] == &u_dut.base_q[HalfW-1:0]);
-      assert (u_dut.base_less_q[CycW] == &u_dut.base_less_q[HalfW-1:0]);
+      BaseFlag_A : assert (u_dut.base_q[CycW] == &u_dut.base_q[HalfW-1:0]);
+      BaseLessFlag_A : assert (u_dut.base_less_q[CycW] == &u_dut.base_less_q[HalfW-1:0]);
       if (u_dut.state_q == RebaseHigh) begin
-        assert (low_base == low_less + (HalfW + 1)'(1));
+        ShadowLowStep_A : assert (low_base == low_less + (HalfW + 1)'(1));
       end
       if (u_dut.state_q inside {RebaseArmed, RebaseApply}) begin
+        ShadowLessBelow_A :
         assert (u_dut.next_less_q[CycW-1:0] == u_dut.next_base_q[CycW-1:0] - cyc_t'(1));
-        assert (u_dut.next_base_q[CycW] == &u_dut.next_base_q[HalfW-1:0]);
-        assert (u_dut.next_less_q[CycW] == &u_dut.next_less_q[HalfW-1:0]);
+        ShadowFlag_A : assert (u_dut.next_base_q[CycW] == &u_dut.next_base_q[HalfW-1:0]);
+        ShadowLessFlag_A : assert (u_dut.next_less_q[CycW] == &u_dut.next_less_q[HalfW-1:0]);
       end
       if (u_dut.state_q == RebaseApply) begin
-        assert (!u_dut.last[0].valid);
+        ApplySlotEmpty_A : assert (!u_dut.last[0].valid);
       end
       if (u_dut.u_fifo.rebase_valid_q) begin
-        assert (u_dut.u_fifo.rebase_q.kind == RecRebase);
+        RebaseSlotKind_A : assert (u_dut.u_fifo.rebase_q.kind == RecRebase);
       end
+      StateKnown_A :
       assert (u_dut.state_q inside {RebaseIdle, RebaseHigh, RebaseArmed, RebaseApply, RebaseMark,
                                     RebaseWait});
     end

@@ -21,17 +21,27 @@ report() {
 }
 
 # PROOFS
+# Each task of a file with tasks is a proof of its own, named <file>_<task>.
 cd "$root/formal"
 for sby_file in *.sby; do
   name=${sby_file%.sby}
-  start=$SECONDS
-  timeout "$limit" sby -f -d "$out/$name" "$sby_file" >"$out/$name.log" 2>&1
-  rc=$?
-  status=$(awk '{print $1; exit}' "$out/$name/status" 2>/dev/null)
-  if [ "$rc" -eq 124 ]; then
-    status=TIMEOUT
-  fi
-  report "$name" "${status:-ERROR}" "$start"
+  tasks=$(sby --dumptasks "$sby_file" 2>/dev/null)
+  for task in ${tasks:--}; do
+    run=$name
+    args=()
+    if [ "$task" != - ]; then
+      run=${name}_$task
+      args=("$task")
+    fi
+    start=$SECONDS
+    timeout "$limit" sby -f -d "$out/$run" "$sby_file" "${args[@]}" >"$out/$run.log" 2>&1
+    rc=$?
+    status=$(awk '{print $1; exit}' "$out/$run/status" 2>/dev/null)
+    if [ "$rc" -eq 124 ]; then
+      status=TIMEOUT
+    fi
+    report "$run" "${status:-ERROR}" "$start"
+  done
 done
 
 # MUTANT EQUIVALENCE
