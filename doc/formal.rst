@@ -11,14 +11,15 @@ assertions. Yosys reads the RTL with ``read_slang``, which defines
 proofs. Nearly every property also has a concurrent assertion that runs in
 Verilator with the regression, either in the unit or in a checker that
 ``formal/ctdc_checks.sv`` binds into it, and the table below names it. The ingress, trigger path and merge
-stream proofs instantiate those same checkers, whose ``CTDC_CHECK`` macro gives
-an immediate assertion when ``SYNTHESIS`` is defined and a concurrent one
-otherwise, so the proof and the simulation check one text.
+stream and merge order proofs instantiate those same checkers, whose
+``CTDC_CHECK`` macro gives an immediate assertion when ``SYNTHESIS`` is defined
+and a concurrent one otherwise, so the proof and the simulation check one text.
 
 ``make formal`` runs ``scripts/formal.sh``, which runs every ``.sby`` file in
 ``formal/`` and then the mutant equivalence checks in ``formal/eqy/``, with
 output in ``build/formal``. It prints one line per proof with its status and
-time and a summary line, and it fails on anything but PASS. A proof that runs
+time and a summary line, and it fails on anything but PASS. A file with tasks
+gives one proof per task, named after the file and the task. A proof that runs
 past 300 s (``FORMAL_TIMEOUT``) is reported as TIMEOUT and fails.
 
 Method
@@ -60,11 +61,39 @@ These techniques keep the state small:
   does not finish the two facts in one query, nor the order proof with the
   multiply left in.
 
+The stream order through the merge is proved in two parts. The merge stream
+proof shows on the whole merge what the order rests on ahead of the FIFO. Every
+group on ``tp_o`` lies in the cycle before the time base and is in time order,
+the group size counts its valid lanes, the group is empty while the rebase
+marker is offered, and the epoch start stays put between rebases. The merge
+order proof (``ctdc_merge_order``) cuts ``tp_q``, ``group_size_q``, ``base_q``
+and ``offset_q`` and assumes these facts of the free values, so the sort, the
+pad and the time base arithmetic drop out of it. What is left is slow as one
+induction query with yices. On the loaded machine it took about 6 minutes at
+depth 1 and did not finish in 4 minutes at depth 3, so the proof is split by
+property into five tasks:
+
+* With ``CTDC_CHECK_HELD`` defined, ``CTDC_CHECK`` also assumes each check as
+  it held one cycle earlier (``Held_M``), and each task removes the assertions
+  of the checks it does not prove.
+* The ``order`` task also assumes the other checks in the same cycle. No other
+  task assumes the order check in the same cycle.
+* Take the first cycle in which a check fails, and among the failing checks
+  one outside ``order`` if there is one. Every assumption of its task held up
+  to that cycle, so its proof excludes the failure.
+* The script fails unless it finds the 14 checks and 14 held assumptions and
+  each task proves as many checks as it names.
+* The held assumption is a register in the macro. ``chformal -delay`` only
+  delays the enable of a check and leaves its condition in the same cycle, so
+  it would make the tasks assume each other in a circle.
+
 ``ctdc_hist``, ``ctdc_cdf``, ``ctdc_arm``, ``ctdc_lut_check`` and the LUT
 channel have no size parameter and are proved at full size (2,048 bins, M from
 16 to 22, a 64-cycle arm gap). ``ctdc_ingress``, the trigger path and the
-merge stream proof run the small build (NumCh = 2, NumEng = 1), so that two
-channels are seen to be independent. ``ctdc_sort`` runs with 2 and 4 lanes,
+merge stream and merge order proofs run the small build (NumCh = 2, NumEng =
+1), so that two channels are seen to be independent. The merge proofs keep the
+full 72-bit times and 48-bit counts, because the widths are constants of the
+package and not parameters. ``ctdc_sort`` runs with 2 and 4 lanes,
 ``ctdc_stream_fifo`` with NumCh = 1 (two banks of 64 records), and the fill
 proof runs ``ctdc_lut`` with one channel.
 
@@ -118,6 +147,17 @@ Proof                      Properties                                         De
 ``ctdc_merge_stream``      events dropped = logged in written gaps + pending  3     ``DropsLogged_A``, ``DropsNotOverLogged_A``
 \                          every gap marker counts at least one event         3     ``GapNotEmpty_A``, ``PendingNotEmpty_A``
 \                          ``tp_o`` group one base step on, in time order     3     ``GroupInBase_A``
+\                          epoch start held between rebases                   3     ``EpochStartHeld_A``
+``ctdc_merge_order``       records written between rebase markers in time     1     ``StreamWriteOrder_A``
+                           order (task ``order``)
+\                          last record written at least two cycles before     1     ``LastBeforeBase_A``
+                           the time base (task ``last``)
+\                          pending gap before the rebase at least two cycles  1     ``PreBeforeBase_A``, ``PreAfterLast_A``
+                           back and not before the last record (task ``pre``)
+\                          pending gap after the rebase at least two cycles   1     ``PostBeforeBase_A``
+                           back (task ``post``)
+\                          gap accounting and marker slots as in the merge    1     as ``ctdc_merge_stream``
+                           stream proof (task ``markers``)
 ``ctdc_arm``               arms never high together                           6     ``a_arms_exclusive``
 \                          arms low until initialization ends                 6     ``a_low_before_init``
 \                          trigger result lowers the trigger arm for two      6     ``a_result_lowers``
@@ -134,7 +174,11 @@ Proof                      Properties                                         De
 The ``ctdc_path`` proof instantiates the ingress harness, so it also carries
 every assertion of the ingress proof. The merge stream proof also proves the
 support assertions of its checker (``EpochWithMarker_A``,
-``RebasePendingWait_A``, ``MarkSlotEmpty_A``, ``PostWithRebase_A``).
+``RebasePendingWait_A``, ``MarkSlotEmpty_A``, ``PostWithRebase_A``) and the
+group size count (``GroupSizeCount_A``). The merge order proof takes
+``GroupInBase_A``, ``MarkSlotEmpty_A``, ``EpochStartHeld_A`` and
+``GroupSizeCount_A`` as given, as ``GroupInBase_M``, ``MarkSlotEmpty_M``,
+``EpochStartHeld_M`` and ``GroupSizeCount_M``.
 
 Simulation checkers
 -------------------
@@ -156,11 +200,11 @@ Checker                     Bound into           Assertions                     
 ``ctdc_ingress_checks``     ``ctdc_ingress``     ``ReleaseOnce_A``, ``ReleaseData_A``,          ``ctdc_ingress``,
                                                  ``AgeRefused_A``, ``PendRefused_A``,           ``ctdc_path`` (shared)
                                                  ``SeenIsTrigger_A``
-``ctdc_merge_stream_check`` ``ctdc_merge``       ``DropsLogged_A``, ``DropsNotOverLogged_A``,   ``ctdc_merge_stream``
-                                                 ``GapNotEmpty_A``, ``PendingNotEmpty_A``,      (shared)
-                                                 ``GroupInBase_A`` and support,
-                                                 ``StreamWriteOrder_A`` and its support
-                                                 (unproved)
+``ctdc_merge_stream_check`` ``ctdc_merge``       ``DropsLogged_A``, ``DropsNotOverLogged_A``,   ``ctdc_merge_stream``,
+                                                 ``GapNotEmpty_A``, ``PendingNotEmpty_A``,      ``ctdc_merge_order``
+                                                 ``GroupInBase_A``, ``EpochStartHeld_A`` and    (shared)
+                                                 support, ``StreamWriteOrder_A`` and its
+                                                 support
 ``ctdc_lut_order_checks``   ``ctdc_lut_channel`` ``IntervalOrder_A``                            ``ctdc_lut_order``
 ``ctdc_lut_fill_checks``    ``ctdc_lut``         ``FillOrder_A``, ``FillEdges_A``               ``ctdc_lut_fill``
 ``ctdc_lut_check_checks``   ``ctdc_lut_check``   ``CheckPassMeansValid_A``                      ``ctdc_lut_check``
@@ -191,16 +235,21 @@ releases 15 cycles earlier, and ``OutputPayload_A`` compares flag and version.
 the same table version. ``CheckPassMeansValid_A`` recomputes the conditions
 from the words a check of a loaded table reads. In simulation the merge stream
 checker is bound with ``CheckOrder`` set, so ``StreamWriteOrder_A`` and its
-support assertions run in every top-level run, although no proof covers them.
+support assertions run in every top-level run. The merge stream proof clears
+``CheckOrder``. The merge order proof sets it together with ``GroupGiven``,
+which turns the group, marker slot and epoch start checks into assumptions.
 
 Assumptions
 -----------
 
-Every assumption but two restricts inputs only and can be met in every state
-by an idle input, so it cannot cut a trace short. The two exceptions are in the
-merge stream proof, which bounds the cycles since the last base load and the
-count of a pending gap marker. Both bounds are far beyond any real trace, but
-they are stated on internal state and end longer traces.
+Every assumption but those of the merge proofs named here restricts inputs
+only and can be met in every state by an idle input, so it cannot cut a trace
+short. The merge stream and merge order proofs bound the cycles since the last
+base load and the count of a pending gap marker. Both bounds are far beyond any real
+trace, but they are stated on internal state and end longer traces. The given
+facts of the merge order proof restrict the cut signals, and an empty group
+with a suitable time base meets them in every state. A held assumption can
+only end a trace in the cycle after a check failed.
 
 ================ =============================================================== ==============================================================
 Proof            Assumption                                                      Reason
@@ -219,6 +268,11 @@ ctdc_stream_fifo ``mark_i`` with a rebase record and an empty group             
 ctdc_merge       Valid input lanes never share a channel                         Lane x carries channel x
 ctdc_merge       Fewer than 2^48 - 1 cycles since the last base load             On state, to keep epoch time unwrapped
 ctdc_merge       A pending gap marker counts fewer than 2^31 events              On state, to keep counts unsaturated
+merge_order      The same contract as ``ctdc_merge``                             As for ``ctdc_merge``
+merge_order      ``GroupInBase_M``, ``MarkSlotEmpty_M``, ``EpochStartHeld_M``,   Proved in ``ctdc_merge_stream``, on the cut ``tp_q``,
+                 ``GroupSizeCount_M``                                            ``group_size_q``, ``base_q`` and ``offset_q``
+merge_order      Every check held one cycle earlier (``Held_M``), and in the     Split by property, see Method
+                 ``order`` task the other checks in the same cycle
 ctdc_arm         ``holdoff_i`` at least 64                                       HOLDOFF register floor, asserted as ``a_holdoff_floor``
 lut_order        No code k + 1 past 2,047                                        The pair needs two codes
 lut_order        The two words read stand for one valid table (below)            The hypothesis of the lemma
@@ -268,27 +322,19 @@ Coverage of the invariants
   keeps the order of the records written to it. Through the whole merge, the
   offset subtraction gives every group one base, counted from the last base
   load, and every dropped event is counted in exactly one gap marker. The
-  time order of the records written between rebase markers is left to
-  simulation, where ``StreamWriteOrder_A`` checks it on the records written
-  and ``StreamOrdered_A`` on the stream.
+  event and gap records written into the FIFO between rebase markers are in
+  time order, measured from the start of their epoch (``ctdc_merge_order``).
 
 Not covered by proofs:
 
-* Time order of the records written into the stream FIFO between rebase
-  markers, through the whole merge. ``ctdc_merge_stream_check`` states it as
-  ``StreamWriteOrder_A`` with its support assertions (``CheckOrder`` set), but
-  its k-induction at k = 2 and 3 did not finish within 2 to 10 minutes with
-  yices, bitwuzla or boolector, nor did abc pdr, so those assertions are
-  unproved and ``make formal`` runs the proof with ``CheckOrder`` clear. The
-  proof covers the parts the order rests on. Every group on ``tp_o`` is in
-  time order and exactly one base step after the one before it, counted from
-  the last base load. In simulation ``StreamWriteOrder_A`` runs with the
-  bound checker, and ``StreamOrdered_A`` checks the order of the stream
-  output.
-* Gap accounting and group order are proved on the records written into the
+* Stream order at more than two channels. The merge stream and merge order
+  proofs run at NumCh = 2. In simulation ``StreamWriteOrder_A`` runs with the
+  bound checker at both sizes, and ``StreamOrdered_A`` checks the order of the
+  stream output.
+* Gap accounting and time order are proved on the records written into the
   FIFO, not on AXI4-Stream beats. ``ctdc_stream_fifo`` proves that the
   records leave in write order, each once, and the two proofs are not joined.
-* The merge proof assumes an epoch shorter than 2^48 - 1 cycles and gap
+* The merge proofs assume an epoch shorter than 2^48 - 1 cycles and gap
   markers of fewer than 2^31 events, so that neither the relative time nor a
   lost count wraps or saturates.
 * The edge registers of an engine table (k_lo <= k_hi, L_lo = L[k_lo] and
@@ -304,7 +350,11 @@ Not covered by proofs:
   registers and the scheduler.
 * That each proof can fail. ``make formal`` plants no faults in the proofs, and
   no planted-fault run of the proofs or of the bound checkers is part of the
-  flow.
+  flow. When the merge order proof was set up, four faults planted by hand in
+  copies of ``ctdc_stream_fifo`` and ``ctdc_merge`` each failed at least one
+  of its tasks (lanes written in reverse, a gap marker kept after it was
+  written, the gap after a rebase moved up with the old time, the marker
+  offered a cycle early).
 
 Equivalent mutants
 ------------------
@@ -342,27 +392,32 @@ M25 rtl/ctdc_regs.sv    default of ``sel_active`` 1               sat
 Results
 -------
 
-We ran ``make formal`` once on the release tree, on the shared and loaded
-machine. All 14 proofs and both equivalence checks passed in 130 s, as printed
-below.
+We ran ``make formal`` once after the merge order proof was added, on the
+shared and loaded machine. All 19 proofs and both equivalence checks passed in
+188 s, as printed below.
 
-========================= ====== =====
-Proof or check            Status Time
-========================= ====== =====
-``ctdc_arm``              PASS   1 s
-``ctdc_cdf``              PASS   2 s
-``ctdc_hist``             PASS   6 s
-``ctdc_ingress``          PASS   1 s
-``ctdc_lut_check``        PASS   1 s
-``ctdc_lut_fill``         PASS   2 s
-``ctdc_lut_order``        PASS   13 s
-``ctdc_lut_product_step`` PASS   1 s
-``ctdc_lut_product_zero`` PASS   1 s
-``ctdc_merge_stream``     PASS   9 s
-``ctdc_path``             PASS   3 s
-``ctdc_sort_2``           PASS   1 s
-``ctdc_sort_4``           PASS   6 s
-``ctdc_stream_fifo``      PASS   16 s
-eqy M07                   PASS   28 s
-eqy M25                   PASS   39 s
-========================= ====== =====
+============================== ====== =====
+Proof or check                 Status Time
+============================== ====== =====
+``ctdc_arm``                   PASS   1 s
+``ctdc_cdf``                   PASS   2 s
+``ctdc_hist``                  PASS   9 s
+``ctdc_ingress``               PASS   2 s
+``ctdc_lut_check``             PASS   2 s
+``ctdc_lut_fill``              PASS   1 s
+``ctdc_lut_order``             PASS   18 s
+``ctdc_lut_product_step``      PASS   1 s
+``ctdc_lut_product_zero``      PASS   1 s
+``ctdc_merge_order_order``     PASS   8 s
+``ctdc_merge_order_last``      PASS   5 s
+``ctdc_merge_order_pre``       PASS   9 s
+``ctdc_merge_order_post``      PASS   2 s
+``ctdc_merge_order_markers``   PASS   3 s
+``ctdc_merge_stream``          PASS   19 s
+``ctdc_path``                  PASS   5 s
+``ctdc_sort_2``                PASS   1 s
+``ctdc_sort_4``                PASS   7 s
+``ctdc_stream_fifo``           PASS   20 s
+eqy M07                        PASS   30 s
+eqy M25                        PASS   37 s
+============================== ====== =====
