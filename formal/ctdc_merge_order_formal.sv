@@ -1,4 +1,4 @@
-// Stream write order of the merge at NumCh = 2, with the group on tp_o cut and taken as given.
+// Stream write order of the merge at NumCh = 2, with the group and time base cut and given.
 module ctdc_merge_order_formal
   import ctdc_pkg::*;
   import ctdc_merge_pkg::*;
@@ -113,6 +113,7 @@ module ctdc_merge_order_formal
   end
 
   // INDUCTION SUPPORT
+  // CTDC_CHECK comes from ctdc_checks.sv, which the script reads ahead of this file in one unit.
   `CTDC_CHECK(RebaseSlotKind_A,
               !u_dut.u_fifo.rebase_valid_q || u_dut.u_fifo.rebase_q.kind == RecRebase)
   `CTDC_CHECK(StateKnown_A, u_dut.state_q inside {RebaseIdle, RebaseHigh, RebaseArmed,
