@@ -228,9 +228,10 @@ with no eligible real reference sample, and its timestamp is exactly
 ``adc_cycle x 2^24`` with the forced flag. Its mode field is the active mode,
 and negative and width are 0. A real trigger always wins: any trigger, real or
 forced, consumes a pending force and restarts the timer. ENABLE cleared and
-SINGLE_DONE set clear a pending force. CMD.FORCE while the engine is disabled
-is ignored. A forced trigger starts a holdoff from its lane 0, and in single
-mode it is the single trigger.
+SINGLE_DONE set clear a pending force, and CMD.FORCE is ignored while the
+engine is disabled or SINGLE_DONE is set (after an ARM in the same write). A
+forced trigger starts a holdoff from its lane 0, and in single mode it is the
+single trigger.
 
 Commands and the words they meet. A word is judged by the accept unit in its
 input cycle + 5. A command written with its setup phase in cycle n (ARM,

@@ -149,7 +149,8 @@ module ctdc_trig_accept
         armed       = 1'b1;
         single_done = 1'b0;
       end
-      if (force_i) begin
+      // A FORCE after the single trigger would otherwise fire at the next ARM.
+      if (force_i && !single_done) begin
         force_pending = 1'b1;
       end
     end
