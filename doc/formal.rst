@@ -74,10 +74,10 @@ Proofs
 ========================== ================================================== ===== ==================================================
 Proof                      Properties                                         Depth Simulation assertions
 ========================== ================================================== ===== ==================================================
-``ctdc_hist``              hits counted equal 2^M at done without sat         4     ``TotalAtDone``, ``ScanTotalNormal``
-\                          hits counted since start never exceed 2^M          4     ``HitsBounded``
+``ctdc_hist``              hits counted equal 2^M at done without sat         4     ``TotalAtDone_A``, ``ScanTotalNormal_A``
+\                          hits counted since start never exceed 2^M          4     ``HitsBounded_A``
 \                          scan readout of any bin equals its accepted hits   4     ``BinCount_A``
-``ctdc_cdf``               table words nondecreasing along the scan           6     ``TableMonotone``
+``ctdc_cdf``               table words nondecreasing along the scan           6     ``TableMonotone_A``
 \                          table words written in address order               6     ``TableAddrOrder_A``
 ``ctdc_lut_fill``          fill addresses in order from 0 to 2,047, words     3     ``FillOrder_A``
                            nondecreasing
@@ -118,16 +118,16 @@ Proof                      Properties                                         De
 ``ctdc_merge_stream``      events dropped = logged in written gaps + pending  3     ``DropsLogged_A``, ``DropsNotOverLogged_A``
 \                          every gap marker counts at least one event         3     ``GapNotEmpty_A``, ``PendingNotEmpty_A``
 \                          ``tp_o`` group one base step on, in time order     3     ``GroupInBase_A``
-``ctdc_arm``               arms never high together                           6     ``a_arms_exclusive``
-\                          arms low until initialization ends                 6     ``a_low_before_init``
-\                          trigger result lowers the trigger arm for two      6     ``a_result_lowers``
+``ctdc_arm``               arms never high together                           6     ``ArmsExclusive_A``
+\                          arms low until initialization ends                 6     ``LowBeforeInit_A``
+\                          trigger result lowers the trigger arm for two      6     ``ResultLowers_A``
                            cycles
-\                          trigger arm low until S + HOLDOFF                  6     ``HoldoffFromStop_A``, ``a_holdoff_kept``
-\                          trigger arm rises only after 64 cycles of          6     ``a_trig_after_cal_gap``
+\                          trigger arm low until S + HOLDOFF                  6     ``HoldoffFromStop_A``, ``HoldoffKept_A``
+\                          trigger arm rises only after 64 cycles of          6     ``TrigAfterCalGap_A``
                            ``cal_arm_o`` low
-\                          trigger arm rise after a forced fall waits 64      6     ``a_forced_fall_gap``, ``TrigRiseGap_A``
-\                          cal arm rise after 64 low or a result fall         6     ``CalRiseGap_A``, ``a_forced_fall_cal_gap``
-\                          cal arm only while collecting, with margin         6     ``a_cal_only_collecting``, ``a_cal_margin``
+\                          trigger arm rise after a forced fall waits 64      6     ``ForcedFallGap_A``, ``TrigRiseGap_A``
+\                          cal arm rise after 64 low or a result fall         6     ``CalRiseGap_A``, ``ForcedFallCalGap_A``
+\                          cal arm only while collecting, with margin         6     ``CalOnlyCollecting_A``, ``CalMargin_A``
 ========================== ================================================== ===== ==================================================
 
 
@@ -206,12 +206,12 @@ they are stated on internal state and end longer traces.
 Proof            Assumption                                                      Reason
 ================ =============================================================== ==============================================================
 all but product  Reset is low in the first cycle and high after it               Reset under traffic is covered by simulation
-ctdc_hist        ``start_i`` only while ``idle_o``                               Scheduler contract, asserted as ``StartWhenIdle``
-ctdc_hist        ``m_i`` from 16 to 22 at start                                  Register range, asserted as ``StartMInRange``
-ctdc_cdf         Bins in order from 0, ``last`` on bin 2,047                     Histogram scan order, asserted as ``BinsInOrder``, ``LastIsTop``
-ctdc_cdf         No bin in the cycle after a bin                                 Histogram scan pace, asserted as ``ScanGap``
-ctdc_cdf         Bin counts of one scan add up to at most 2^22                   A histogram holds at most 2^MMax hits, asserted as ``CumNoWrap``
-ctdc_cdf         ``m_i`` from 16 to 22 with bin 0                                Register range, asserted as ``MInRange``
+ctdc_hist        ``start_i`` only while ``idle_o``                               Scheduler contract, asserted as ``StartWhenIdle_A``
+ctdc_hist        ``m_i`` from 16 to 22 at start                                  Register range, asserted as ``StartMInRange_A``
+ctdc_cdf         Bins in order from 0, ``last`` on bin 2,047                     Histogram scan order, asserted as ``BinsInOrder_A``, ``LastIsTop_A``
+ctdc_cdf         No bin in the cycle after a bin                                 Histogram scan pace, asserted as ``ScanGap_A``
+ctdc_cdf         Bin counts of one scan add up to at most 2^22                   A histogram holds at most 2^MMax hits, asserted as ``CumNoWrap_A``
+ctdc_cdf         ``m_i`` from 16 to 22 with bin 0                                Register range, asserted as ``MInRange_A``
 ctdc_sort        Valid input lanes carry different channels                      Lane x carries channel x
 ctdc_stream_fifo Group packed from lane 0, ``group_size_i`` its size             Sort output, asserted as ``GroupSize_A``
 ctdc_stream_fifo ``mark_i`` only after the previous marker is written            A REBASE write is refused until then, asserted as ``OneRebasePending_A``
@@ -219,14 +219,14 @@ ctdc_stream_fifo ``mark_i`` with a rebase record and an empty group             
 ctdc_merge       Valid input lanes never share a channel                         Lane x carries channel x
 ctdc_merge       Fewer than 2^48 - 1 cycles since the last base load             On state, to keep epoch time unwrapped
 ctdc_merge       A pending gap marker counts fewer than 2^31 events              On state, to keep counts unsaturated
-ctdc_arm         ``holdoff_i`` at least 64                                       HOLDOFF register floor, asserted as ``a_holdoff_floor``
+ctdc_arm         ``holdoff_i`` at least 64                                       HOLDOFF register floor, asserted as ``HoldoffFloor_A``
 lut_order        No code k + 1 past 2,047                                        The pair needs two codes
 lut_order        The two words read stand for one valid table (below)            The hypothesis of the lemma
 lut_order        No SHADOW_LOADED                                                The check would read each copy's own free RAM
 lut_order        Product cut and tied to its operands                            Proved in ``ctdc_lut_product_*``, see Method
 lut_fill         No lookup, window, engine or swap input                         Held off by the block until initialization ends
-lut_check        A start only while no check runs                                Sequencer contract, asserted as ``StartWhenIdle``
-lut_check        Edges held while the check runs                                 Window refuses edge writes, asserted as ``EdgesHeld``
+lut_check        A start only while no check runs                                Sequencer contract, asserted as ``StartWhenIdle_A``
+lut_check        Edges held while the check runs                                 Window refuses edge writes, asserted as ``EdgesHeld_A``
 lut_check        The words read are the table                                    Window and engine keep off the shadow bank while the check runs
 ================ =============================================================== ==============================================================
 

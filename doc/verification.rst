@@ -10,6 +10,10 @@ fixed seed, starts from random initial state and runs with the RTL assertions
 on. The top-level testbench also carries the simulation checkers of the formal
 proofs, which ``formal/ctdc_checks.sv`` binds into the units.
 
+Assertion labels are written in CamelCase and end in ``_A``, cover point labels
+end in ``_C`` and a labeled assumption ends in ``_M``. The rule holds in the
+RTL, in the simulation checkers and in the proof harnesses.
+
 Testbench
 ---------
 

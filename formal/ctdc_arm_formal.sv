@@ -97,17 +97,17 @@ module ctdc_arm_formal
   // PROPERTIES
   always_comb begin
     if (rst_ni) begin
-      arms_exclusive: assert (!(trig_arm && cal_arm));
-      low_before_init: assert (init_q || (!trig_arm && !cal_arm));
-      result_lowers: assert (!(trig_arm && seen_q != '0));
-      holdoff_kept: assert (!trig_arm || holdoff_left == '0);
-      trig_after_cal_gap: assert (!trig_arm || trig_arm_q || cal_low_q == GapW'(ArmGap));
-      forced_fall_gap: assert (!trig_arm || trig_arm_q || result_fall_q
+      ArmsExclusive_A: assert (!(trig_arm && cal_arm));
+      LowBeforeInit_A: assert (init_q || (!trig_arm && !cal_arm));
+      ResultLowers_A: assert (!(trig_arm && seen_q != '0));
+      HoldoffKept_A: assert (!trig_arm || holdoff_left == '0);
+      TrigAfterCalGap_A: assert (!trig_arm || trig_arm_q || cal_low_q == GapW'(ArmGap));
+      ForcedFallGap_A: assert (!trig_arm || trig_arm_q || result_fall_q
                                  || trig_low_q == GapW'(ArmGap));
-      cal_after_trig_gap: assert (!cal_arm || cal_arm_q || result_fall_q
+      CalAfterTrigGap_A: assert (!cal_arm || cal_arm_q || result_fall_q
                                     || trig_low_q == GapW'(ArmGap));
-      cal_only_collecting: assert (!cal_arm || collect_q);
-      cal_margin: assert (!cal_arm || !trig_en_q || holdoff_left > HoldoffW'(CalMargin));
+      CalOnlyCollecting_A: assert (!cal_arm || collect_q);
+      CalMargin_A: assert (!cal_arm || !trig_en_q || holdoff_left > HoldoffW'(CalMargin));
     end
   end
 

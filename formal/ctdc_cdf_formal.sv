@@ -94,8 +94,8 @@ module ctdc_cdf_formal
 
   always_comb begin
     if (rst_ni && lut_wr.valid && lut_wr.addr != '0) begin
-      table_in_order: assert (lut_wr.addr == prev_addr_q + 1'b1);
-      table_monotone: assert (lut_wr.data >= prev_word_q);
+      TableInOrder_A: assert (lut_wr.addr == prev_addr_q + 1'b1);
+      TableMonotone_A: assert (lut_wr.data >= prev_word_q);
     end
   end
 

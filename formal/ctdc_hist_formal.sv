@@ -117,12 +117,12 @@ module ctdc_hist_formal
   // PROPERTIES
   always_comb begin
     if (rst_ni) begin
-      hits_bounded: assert (!ran_q || counted_q <= hits_t'(1) << m);
+      HitsBounded_A: assert (!ran_q || counted_q <= hits_t'(1) << m);
       if (done && !sat) begin
-        total_at_done: assert (counted_q == hits_t'(1) << m);
+        TotalAtDone_A: assert (counted_q == hits_t'(1) << m);
       end
       if (bin.valid && bin.bin == probe_q) begin
-        probe_readout: assert ((HitCntW + 1)'(bin.count) == probe_total);
+        ProbeReadout_A: assert ((HitCntW + 1)'(bin.count) == probe_total);
       end
     end
   end

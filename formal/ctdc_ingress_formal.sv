@@ -76,7 +76,7 @@ module ctdc_ingress_formal
 
   always_comb begin
     if (rst_ni) begin
-      tag_steps: assert (!tag_valid_q || tag == tag_q + 1'b1);
+      TagSteps_A: assert (!tag_valid_q || tag == tag_q + 1'b1);
     end
   end
 

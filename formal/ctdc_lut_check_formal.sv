@@ -140,11 +140,11 @@ module ctdc_lut_check_formal
 
   always_comb begin
     if (rst_ni && pass) begin
-      span_order: assert (edge_i.k_lo <= edge_i.k_hi);
-      span_read: assert (have_low_q && have_high_q && (!probe_inside || have_prev_q && have_probe_q));
-      word_order: assert (!probe_inside || prev_word_q <= probe_word_q);
-      low_join: assert (WideW'(edge_i.l_lo) <= WideW'(low_word_q) + WideW'(edge_i.step));
-      high_join: assert (WideW'(high_word_q) <= WideW'(edge_i.l_hi) + WideW'(edge_i.step));
+      SpanOrder_A: assert (edge_i.k_lo <= edge_i.k_hi);
+      SpanRead_A: assert (have_low_q && have_high_q && (!probe_inside || have_prev_q && have_probe_q));
+      WordOrder_A: assert (!probe_inside || prev_word_q <= probe_word_q);
+      LowJoin_A: assert (WideW'(edge_i.l_lo) <= WideW'(low_word_q) + WideW'(edge_i.step));
+      HighJoin_A: assert (WideW'(high_word_q) <= WideW'(edge_i.l_hi) + WideW'(edge_i.step));
     end
   end
 

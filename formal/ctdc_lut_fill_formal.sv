@@ -89,19 +89,19 @@ module ctdc_lut_fill_formal
   // PROPERTIES
   always_comb begin
     if (rst_ni) begin
-      first_address: assert (written_q || fill_addr == '0);
+      FirstAddress_A: assert (written_q || fill_addr == '0);
       if (fill && written_q) begin
-        address_order: assert (fill_addr == prev_addr_q + 1'b1);
-        word_order: assert (fill_data >= prev_data_q);
+        AddressOrder_A: assert (fill_addr == prev_addr_q + 1'b1);
+        WordOrder_A: assert (fill_data >= prev_data_q);
       end
       if (fill && fill_addr == bank0_edge.k_lo) begin
-        low_edge_word: assert (fill_data == bank0_edge.l_lo);
+        LowEdgeWord_A: assert (fill_data == bank0_edge.l_lo);
       end
       if (fill && fill_addr == bank0_edge.k_hi) begin
-        high_edge_word: assert (fill_data == bank0_edge.l_hi);
+        HighEdgeWord_A: assert (fill_data == bank0_edge.l_hi);
       end
-      edge_span: assert (bank0_edge.k_lo <= bank0_edge.k_hi);
-      fill_ends: assert (fill || prev_addr_q == '1);
+      EdgeSpan_A: assert (bank0_edge.k_lo <= bank0_edge.k_hi);
+      FillEnds_A: assert (fill || prev_addr_q == '1);
     end
   end
 

@@ -175,9 +175,9 @@ module ctdc_lut_order_formal
   // PROPERTIES
   always_comb begin
     if (rst_ni) begin
-      copies_together: assert (lane_low.valid == lane_high.valid);
+      CopiesTogether_A: assert (lane_low.valid == lane_high.valid);
       if (lane_low.valid) begin
-        interval_order: assert (lane_low.x <= lane_high.x);
+        IntervalOrder_A: assert (lane_low.x <= lane_high.x);
       end
     end
   end

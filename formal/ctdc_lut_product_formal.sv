@@ -19,12 +19,12 @@ module ctdc_lut_product_formal
   if (CheckStep) begin : gen_step
     always_comb begin
       if (distance_i != '1) begin
-        one_more_step: assert (product_next == product + ProductW'(step_i));
+        OneMoreStep_A: assert (product_next == product + ProductW'(step_i));
       end
     end
   end else begin : gen_zero
     always_comb begin
-      zero_distance: assert (distance_i != '0 || product == '0);
+      ZeroDistance_A: assert (distance_i != '0 || product == '0);
     end
   end
 

@@ -108,8 +108,8 @@ module ctdc_sort_formal
                 || {lane_o[x].frac, lane_o[x].ch} < {lane_o[x+1].frac, lane_o[x+1].ch});
       end
       if (filled_q == count_t'(Levels)) begin
-        size_kept: assert (count_valid(lane_o) == size_q[Levels-1]);
-        lanes_kept: assert (count_probe(lane_o, probe_i) == match_q[Levels-1]);
+        SizeKept_A: assert (count_valid(lane_o) == size_q[Levels-1]);
+        LanesKept_A: assert (count_probe(lane_o, probe_i) == match_q[Levels-1]);
       end
     end
   end

@@ -156,15 +156,15 @@ module ctdc_stream_fifo_formal
   // PROPERTIES
   always_comb begin
     if (rst_ni) begin
-      axis_hold: assert (!stall_q || (tvalid && tdata == stall_data_q));
-      axis_last: assert (tlast == tvalid);
-      held_in_range: assert (held_q <= held_t'(Depth));
-      room_counts_all: assert (32'(held_q) == Depth - 32'(u_dut.free_q));
-      no_empty_beat: assert (!tvalid || held_q != '0);
-      room_cap_idle: assert ((u_dut.wanted <= u_dut.room) == (32'(u_dut.wanted) <= 32'(u_dut.free_q)));
-      no_bubble: assert (!streaming_q || (tvalid && (u_dut.fetch_q || u_dut.buf_valid_q)));
+      AxisHold_A: assert (!stall_q || (tvalid && tdata == stall_data_q));
+      AxisLast_A: assert (tlast == tvalid);
+      HeldInRange_A: assert (held_q <= held_t'(Depth));
+      RoomCountsAll_A: assert (32'(held_q) == Depth - 32'(u_dut.free_q));
+      NoEmptyBeat_A: assert (!tvalid || held_q != '0);
+      RoomCapIdle_A: assert ((u_dut.wanted <= u_dut.room) == (32'(u_dut.wanted) <= 32'(u_dut.free_q)));
+      NoBubble_A: assert (!streaming_q || (tvalid && (u_dut.fetch_q || u_dut.buf_valid_q)));
       if (tracking_q && ahead_q == '0 && tvalid) begin
-        record_in_order: assert (tdata == data_q);
+        RecordInOrder_A: assert (tdata == data_q);
       end
     end
   end

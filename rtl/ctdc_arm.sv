@@ -98,20 +98,20 @@ module ctdc_arm
   assign cal_quiet_o = cal_quiet;
 
   // ASSERTIONS
-  `CTDC_ASSERT(a_holdoff_floor, holdoff_i >= HoldoffW'(HoldoffMin))
-  `CTDC_ASSERT(a_arms_exclusive, !(trig_arm_q && cal_arm_q))
-  `CTDC_ASSERT(a_low_before_init, !init_done_i |=> !trig_arm_q && !cal_arm_q)
-  `CTDC_ASSERT(a_result_lowers, trig_seen_i |=> !trig_arm_q [* 2])
-  `CTDC_ASSERT(a_holdoff_kept, trig_arm_q |-> remain_q == '0)
-  `CTDC_ASSERT(a_forced_fall_gap,
+  `CTDC_ASSERT(HoldoffFloor_A, holdoff_i >= HoldoffW'(HoldoffMin))
+  `CTDC_ASSERT(ArmsExclusive_A, !(trig_arm_q && cal_arm_q))
+  `CTDC_ASSERT(LowBeforeInit_A, !init_done_i |=> !trig_arm_q && !cal_arm_q)
+  `CTDC_ASSERT(ResultLowers_A, trig_seen_i |=> !trig_arm_q [* 2])
+  `CTDC_ASSERT(HoldoffKept_A, trig_arm_q |-> remain_q == '0)
+  `CTDC_ASSERT(ForcedFallGap_A,
                trig_arm_q && !trig_seen_i ##1 !trig_arm_q |-> !trig_arm_q [* ArmGap])
-  `CTDC_ASSERT(a_forced_fall_cal_gap,
+  `CTDC_ASSERT(ForcedFallCalGap_A,
                trig_arm_q && !trig_seen_i ##1 !trig_arm_q |-> !cal_arm_q [* ArmGap])
-  `CTDC_ASSERT(a_trig_after_cal_gap, cal_arm_q |=> !trig_arm_q [* ArmGap])
-  `CTDC_ASSERT(a_cal_not_at_fall, trig_arm_q |=> !cal_arm_q)
-  `CTDC_ASSERT(a_cal_only_collecting, cal_arm_q |-> $past(collect_i))
-  `CTDC_ASSERT(a_cal_margin, cal_arm_q |-> $past(!trig_en_i) || remain_q > HoldoffW'(CalMargin))
-  `CTDC_ASSERT_KNOWN(a_arms_known, {trig_arm_q, cal_arm_q})
-  `CTDC_COVER(c_result_then_cal, trig_seen_i ##2 cal_arm_q)
+  `CTDC_ASSERT(TrigAfterCalGap_A, cal_arm_q |=> !trig_arm_q [* ArmGap])
+  `CTDC_ASSERT(CalNotAtFall_A, trig_arm_q |=> !cal_arm_q)
+  `CTDC_ASSERT(CalOnlyCollecting_A, cal_arm_q |-> $past(collect_i))
+  `CTDC_ASSERT(CalMargin_A, cal_arm_q |-> $past(!trig_en_i) || remain_q > HoldoffW'(CalMargin))
+  `CTDC_ASSERT_KNOWN(ArmsKnown_A, {trig_arm_q, cal_arm_q})
+  `CTDC_COVER(ResultThenCal_C, trig_seen_i ##2 cal_arm_q)
 
 endmodule

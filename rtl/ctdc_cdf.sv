@@ -298,27 +298,28 @@ module ctdc_cdf
     end
   end
 
-  `CTDC_ASSERT(TableMonotone,
+  `CTDC_ASSERT(TableMonotone_A,
                lut_wr_o.valid && lut_wr_o.addr != '0 |-> lut_wr_o.data >= prev_word_q)
-  `CTDC_ASSERT(BinsInOrder, bin_i.valid |-> bin_i.bin == next_bin_q)
-  `CTDC_ASSERT(LastIsTop, bin_i.valid |-> bin_i.last == (bin_i.bin == '1))
-  `CTDC_ASSERT(ResultInTime, waiting_q |-> 32'(wait_q) < ResultLatency)
+  `CTDC_ASSERT(BinsInOrder_A, bin_i.valid |-> bin_i.bin == next_bin_q)
+  `CTDC_ASSERT(LastIsTop_A, bin_i.valid |-> bin_i.last == (bin_i.bin == '1))
+  `CTDC_ASSERT(ResultInTime_A, waiting_q |-> 32'(wait_q) < ResultLatency)
   `CTDC_ASSERT(
       PassIsClean,
       result_o.valid && result_o.pass |-> !result_o.fail_sat && !result_o.fail_span && !result_o.fail_total)
 `endif
 
-  `CTDC_ASSERT(CumNoWrap, bin_i.valid |-> {1'b0, cum_base} + (CumW + 1)'(bin_i.count) < (1 << CumW))
-  `CTDC_ASSERT(ScanNotDuringDivide, bin_i.valid && bin_i.bin == '0 |-> state_q == CdfIdle)
-  `CTDC_ASSERT(MInRange, first_bin |-> m_i >= MW'(MMin) && m_i <= MW'(MMax))
-  `CTDC_ASSERT_KNOWN(LutWriteValidKnown, lut_wr_o.valid)
-  `CTDC_ASSERT_KNOWN(LutWriteKnown, lut_wr_o.valid ? lut_wr_o : '0)
-  `CTDC_ASSERT_KNOWN(ResultValidKnown, result_o.valid)
-  `CTDC_ASSERT_KNOWN(ResultKnown, result_o.valid ? result_o : '0)
+  `CTDC_ASSERT(CumNoWrap_A,
+               bin_i.valid |-> {1'b0, cum_base} + (CumW + 1)'(bin_i.count) < (1 << CumW))
+  `CTDC_ASSERT(ScanNotDuringDivide_A, bin_i.valid && bin_i.bin == '0 |-> state_q == CdfIdle)
+  `CTDC_ASSERT(MInRange_A, first_bin |-> m_i >= MW'(MMin) && m_i <= MW'(MMax))
+  `CTDC_ASSERT_KNOWN(LutWriteValidKnown_A, lut_wr_o.valid)
+  `CTDC_ASSERT_KNOWN(LutWriteKnown_A, lut_wr_o.valid ? lut_wr_o : '0)
+  `CTDC_ASSERT_KNOWN(ResultValidKnown_A, result_o.valid)
+  `CTDC_ASSERT_KNOWN(ResultKnown_A, result_o.valid ? result_o : '0)
 
-  `CTDC_COVER(TablePass, result_o.valid && result_o.pass)
-  `CTDC_COVER(TableFailSpan, result_o.valid && result_o.fail_span)
-  `CTDC_COVER(TableFailTotal, result_o.valid && result_o.fail_total)
-  `CTDC_COVER(WordClamped, pair_bin_q.valid && scaled[ScaledW-1:LutW] != '0)
+  `CTDC_COVER(TablePass_C, result_o.valid && result_o.pass)
+  `CTDC_COVER(TableFailSpan_C, result_o.valid && result_o.fail_span)
+  `CTDC_COVER(TableFailTotal_C, result_o.valid && result_o.fail_total)
+  `CTDC_COVER(WordClamped_C, pair_bin_q.valid && scaled[ScaledW-1:LutW] != '0)
 
 endmodule

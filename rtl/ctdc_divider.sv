@@ -94,13 +94,13 @@ module ctdc_divider
   assign quo_o  = quo_q;
 
   // ASSERTIONS
-  `CTDC_ASSERT(DividerStartIdle, start_i |-> !busy_q)
-  `CTDC_ASSERT(DividerStartIter, start_i |-> iter_i != '0 && 32'(iter_i) <= QuoW)
-  `CTDC_ASSERT(DividerDoneAfterLast, busy_q && iter_q == IterW'(1'b1) |=> done_q && !busy_q)
-  `CTDC_ASSERT(DividerDoneSource, done_q |-> $past(busy_q) || $past(start_i))
-  `CTDC_ASSERT(DividerDoneIdle, done_q |-> !busy_q)
-  `CTDC_ASSERT(DividerRemBelowDen, busy_q |-> rem_q < den_q)
-  `CTDC_ASSERT_KNOWN(DividerBusyKnown, busy_q)
-  `CTDC_ASSERT_KNOWN(DividerDoneKnown, done_q)
+  `CTDC_ASSERT(DividerStartIdle_A, start_i |-> !busy_q)
+  `CTDC_ASSERT(DividerStartIter_A, start_i |-> iter_i != '0 && 32'(iter_i) <= QuoW)
+  `CTDC_ASSERT(DividerDoneAfterLast_A, busy_q && iter_q == IterW'(1'b1) |=> done_q && !busy_q)
+  `CTDC_ASSERT(DividerDoneSource_A, done_q |-> $past(busy_q) || $past(start_i))
+  `CTDC_ASSERT(DividerDoneIdle_A, done_q |-> !busy_q)
+  `CTDC_ASSERT(DividerRemBelowDen_A, busy_q |-> rem_q < den_q)
+  `CTDC_ASSERT_KNOWN(DividerBusyKnown_A, busy_q)
+  `CTDC_ASSERT_KNOWN(DividerDoneKnown_A, done_q)
 
 endmodule

@@ -537,34 +537,34 @@ module ctdc_drift
   assign vref_o        = vref_q;
 
   // ASSERTIONS
-  `CTDC_ASSERT(DriftStrobePeriod, strobe_q |-> ##WindowLen strobe_q)
-  `CTDC_ASSERT(DriftStrobePulse, strobe_q |=> !strobe_q [* WindowLen - 1])
-  `CTDC_ASSERT(DriftCaptureIdle, mon_valid_q && init_done_i |-> state_q == DrIdle)
-  `CTDC_ASSERT(DriftDividerStart, div_start |-> !div_busy)
-  `CTDC_ASSERT(DriftDividerDone,
+  `CTDC_ASSERT(DriftStrobePeriod_A, strobe_q |-> ##WindowLen strobe_q)
+  `CTDC_ASSERT(DriftStrobePulse_A, strobe_q |=> !strobe_q [* WindowLen - 1])
+  `CTDC_ASSERT(DriftCaptureIdle_A, mon_valid_q && init_done_i |-> state_q == DrIdle)
+  `CTDC_ASSERT(DriftDividerStart_A, div_start |-> !div_busy)
+  `CTDC_ASSERT(DriftDividerDone_A,
                div_done |-> state_q inside {DrStartDiv, DrStopDiv, DrGainDiv, DrPendDiv})
   `CTDC_ASSERT(
       DriftDividerWait,
       state_q inside {DrStartDiv, DrStopDiv, DrGainDiv, DrPendDiv} |-> div_busy || div_done)
-  `CTDC_ASSERT(DriftNoDiscardedGain, gain_we || pend_we |-> !discard_q && !swap_i[ch_q])
-  `CTDC_ASSERT_KNOWN(DriftStrobeKnown, mon_strobe_o)
-  `CTDC_ASSERT_KNOWN(DriftGainKnown, gain_o)
-  `CTDC_ASSERT_KNOWN(DriftStatusKnown, {gain_ready_o, no_ref_o, drift_fault_o})
+  `CTDC_ASSERT(DriftNoDiscardedGain_A, gain_we || pend_we |-> !discard_q && !swap_i[ch_q])
+  `CTDC_ASSERT_KNOWN(DriftStrobeKnown_A, mon_strobe_o)
+  `CTDC_ASSERT_KNOWN(DriftGainKnown_A, gain_o)
+  `CTDC_ASSERT_KNOWN(DriftStatusKnown_A, {gain_ready_o, no_ref_o, drift_fault_o})
 
   for (genvar c = 0; c < NumCh; c++) begin : gen_ch_assert
-    `CTDC_ASSERT(DriftReadyShadow, gain_ready_o[c] |-> shadow_valid_i[c])
-    `CTDC_ASSERT(DriftReadyFinal, ready_q[c] |-> final_q[c])
-    `CTDC_ASSERT(DriftReadyComputed, ready_q[c] && vref_shadow[c] != '0 |-> gp_done_q[c])
-    `CTDC_ASSERT(DriftSwapReady, swap_i[c] |-> gain_ready_o[c])
-    `CTDC_ASSERT(DriftVrefShadowOnly,
+    `CTDC_ASSERT(DriftReadyShadow_A, gain_ready_o[c] |-> shadow_valid_i[c])
+    `CTDC_ASSERT(DriftReadyFinal_A, ready_q[c] |-> final_q[c])
+    `CTDC_ASSERT(DriftReadyComputed_A, ready_q[c] && vref_shadow[c] != '0 |-> gp_done_q[c])
+    `CTDC_ASSERT(DriftSwapReady_A, swap_i[c] |-> gain_ready_o[c])
+    `CTDC_ASSERT(DriftVrefShadowOnly_A,
                  vref_wr_i.valid && vref_wr_i.ch == ch_t'(c) |-> vref_wr_i.bank != active_bank_i[c])
   end
 
-  `CTDC_COVER(DriftSwapDuringDivision,
+  `CTDC_COVER(DriftSwapDuringDivision_C,
               state_q inside {DrStartDiv, DrStopDiv, DrGainDiv, DrPendDiv} && swap_i[ch_q])
-  `CTDC_COVER(DriftZeroCountFault,
+  `CTDC_COVER(DriftZeroCountFault_C,
               state_q == DrCheck && (count_sel.start == '0 || count_sel.stop == '0))
-  `CTDC_COVER(DriftGainTooLarge, gain_commit && vref_active_sel != '0 && div_ovf)
-  `CTDC_COVER(DriftReferenceSet, |acc_final)
+  `CTDC_COVER(DriftGainTooLarge_C, gain_commit && vref_active_sel != '0 && div_ovf)
+  `CTDC_COVER(DriftReferenceSet_C, |acc_final)
 
 endmodule

@@ -205,11 +205,11 @@ module ctdc_drift_acc
   assign vref_o  = VrefW'({sum_hi_q, sum_lo_q} >> m_q);
 
   // ASSERTIONS
-  `CTDC_ASSERT(AccMacIdle, mac_req |-> mac_stage_q == '0)
-  `CTDC_ASSERT(AccWindowTaken,
+  `CTDC_ASSERT(AccMacIdle_A, mac_req |-> mac_stage_q == '0)
+  `CTDC_ASSERT(AccWindowTaken_A,
                strobe_i && (state_q == CtxCollect || state_q == CtxLast) && !rise |-> !pend_q)
-  `CTDC_ASSERT(AccMeanFits, finalize |-> ({sum_hi_q, sum_lo_q} >> m_q) >> VrefW == '0)
-  `CTDC_ASSERT(AccMRange, finalize |-> m_q >= MW'(MMin) && m_q <= MW'(MMax))
-  `CTDC_ASSERT_KNOWN(AccFinalKnown, {start_o, final_o, drop_o})
+  `CTDC_ASSERT(AccMeanFits_A, finalize |-> ({sum_hi_q, sum_lo_q} >> m_q) >> VrefW == '0)
+  `CTDC_ASSERT(AccMRange_A, finalize |-> m_q >= MW'(MMin) && m_q <= MW'(MMax))
+  `CTDC_ASSERT_KNOWN(AccFinalKnown_A, {start_o, final_o, drop_o})
 
 endmodule

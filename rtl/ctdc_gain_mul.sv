@@ -130,7 +130,7 @@ module ctdc_gain_mul
     $error("gain multiply expects Y of 28 bits");
   end
 
-  `CTDC_ASSERT_KNOWN(GainMulValidKnown, lane_o.valid)
-  `CTDC_ASSERT(GainMulOvfZero, lane_o.valid && lane_o.ovf |-> lane_o.frac == '0)
+  `CTDC_ASSERT_KNOWN(GainMulValidKnown_A, lane_o.valid)
+  `CTDC_ASSERT(GainMulOvfZero_A, lane_o.valid && lane_o.ovf |-> lane_o.frac == '0)
 
 endmodule

@@ -354,32 +354,32 @@ module ctdc_hist
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank_check
     localparam logic Bank = b[0];
 
-    `CTDC_ASSERT(BankOneAccess, $onehot0({hit_rd[b], hit_wr[b], scan_rd, scan_wr, clearing}))
-    `CTDC_ASSERT(BankReadParity, hit_rd[b] |-> parity_q == Bank)
-    `CTDC_ASSERT(BankWriteParity, hit_wr[b] |-> parity_q != Bank)
+    `CTDC_ASSERT(BankOneAccess_A, $onehot0({hit_rd[b], hit_wr[b], scan_rd, scan_wr, clearing}))
+    `CTDC_ASSERT(BankReadParity_A, hit_rd[b] |-> parity_q == Bank)
+    `CTDC_ASSERT(BankWriteParity_A, hit_wr[b] |-> parity_q != Bank)
   end
 
-  `CTDC_ASSERT(ForwardSameBank, read_q.valid && write_q.valid |-> read_q.bank == write_q.bank)
-  `CTDC_ASSERT(CountNoWrap, count_q.valid |-> count_q.count != '1)
-  `CTDC_ASSERT(HitsBounded, accept |-> hits_q <= last_hit_q)
-  `CTDC_ASSERT(StartWhenIdle, start_i |-> idle_o)
-  `CTDC_ASSERT(StartMInRange, start_i |-> m_i >= MW'(MMin) && m_i <= MW'(MMax))
-  `CTDC_ASSERT(ScanGap, bin_o.valid |=> !bin_o.valid)
-  `CTDC_ASSERT(ScanPace, bin_o.valid && !bin_o.last |-> ##2 bin_o.valid)
-  `CTDC_ASSERT(ScanOrder, bin_o.valid && !bin_o.last |-> ##2 bin_o.bin == $past(bin_o.bin, 2) + 1)
-  `CTDC_ASSERT(ScanFromPipeEmpty, state_q == HistScan |-> !pipe_busy)
-  `CTDC_ASSERT(ClearFromPipeEmpty, state_q == HistClear |-> !pipe_busy)
-  `CTDC_ASSERT(DoneOnce, done_o |=> !done_o)
-  `CTDC_ASSERT_KNOWN(StateKnown, state_q)
-  `CTDC_ASSERT_KNOWN(OutputsKnown, {clear_done_o, idle_o, collect_o, hit_o, done_o, sat_o, abort_o,
-                                    excess_o})
-  `CTDC_ASSERT_KNOWN(BinValidKnown, bin_o.valid)
-  `CTDC_ASSERT_KNOWN(BinKnown, bin_o.valid ? bin_o : '0)
+  `CTDC_ASSERT(ForwardSameBank_A, read_q.valid && write_q.valid |-> read_q.bank == write_q.bank)
+  `CTDC_ASSERT(CountNoWrap_A, count_q.valid |-> count_q.count != '1)
+  `CTDC_ASSERT(HitsBounded_A, accept |-> hits_q <= last_hit_q)
+  `CTDC_ASSERT(StartWhenIdle_A, start_i |-> idle_o)
+  `CTDC_ASSERT(StartMInRange_A, start_i |-> m_i >= MW'(MMin) && m_i <= MW'(MMax))
+  `CTDC_ASSERT(ScanGap_A, bin_o.valid |=> !bin_o.valid)
+  `CTDC_ASSERT(ScanPace_A, bin_o.valid && !bin_o.last |-> ##2 bin_o.valid)
+  `CTDC_ASSERT(ScanOrder_A, bin_o.valid && !bin_o.last |-> ##2 bin_o.bin == $past(bin_o.bin, 2) + 1)
+  `CTDC_ASSERT(ScanFromPipeEmpty_A, state_q == HistScan |-> !pipe_busy)
+  `CTDC_ASSERT(ClearFromPipeEmpty_A, state_q == HistClear |-> !pipe_busy)
+  `CTDC_ASSERT(DoneOnce_A, done_o |=> !done_o)
+  `CTDC_ASSERT_KNOWN(StateKnown_A, state_q)
+  `CTDC_ASSERT_KNOWN(OutputsKnown_A, {clear_done_o, idle_o, collect_o, hit_o, done_o, sat_o,
+                                      abort_o, excess_o})
+  `CTDC_ASSERT_KNOWN(BinValidKnown_A, bin_o.valid)
+  `CTDC_ASSERT_KNOWN(BinKnown_A, bin_o.valid ? bin_o : '0)
 
-  `CTDC_COVER(ForwardUsed, forward)
-  `CTDC_COVER(Saturated, done_o && sat_o)
-  `CTDC_COVER(Aborted, abort_o)
-  `CTDC_COVER(ExcessHit, excess_o && state_q != HistClear)
+  `CTDC_COVER(ForwardUsed_C, forward)
+  `CTDC_COVER(Saturated_C, done_o && sat_o)
+  `CTDC_COVER(Aborted_C, abort_o)
+  `CTDC_COVER(ExcessHit_C, excess_o && state_q != HistClear)
 
 `ifdef CTDC_ASSERTIONS_ON
   // Hits written and the scan sum, kept to check the totals.
@@ -405,10 +405,10 @@ module ctdc_hist
     end
   end
 
-  `CTDC_ASSERT(TotalAtDone,
+  `CTDC_ASSERT(TotalAtDone_A,
                done_o && !sat_o |-> written_q + hits_t'(write_q.valid) == last_hit_q + hits_t'(1))
-  `CTDC_ASSERT(ScanTotal, bin_o.valid && bin_o.last |-> scan_sum_d == written_q)
-  `CTDC_ASSERT(ScanTotalNormal,
+  `CTDC_ASSERT(ScanTotal_A, bin_o.valid && bin_o.last |-> scan_sum_d == written_q)
+  `CTDC_ASSERT(ScanTotalNormal_A,
                bin_o.valid && bin_o.last && !sat_o |-> scan_sum_d == last_hit_q + hits_t'(1))
 `endif
 

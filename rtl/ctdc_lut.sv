@@ -180,29 +180,29 @@ module ctdc_lut
   end
 
   // ASSERTIONS
-  `CTDC_ASSERT_KNOWN(InitDoneKnown, init_done_o)
-  `CTDC_ASSERT_KNOWN(WinAckKnown, win_ack_o)
+  `CTDC_ASSERT_KNOWN(InitDoneKnown_A, init_done_o)
+  `CTDC_ASSERT_KNOWN(WinAckKnown_A, win_ack_o)
 
-  `CTDC_ASSERT(InitDoneStays, init_done_q |=> init_done_q)
-  `CTDC_ASSERT(WindowAfterInit, win_req_i.valid |-> init_done_q)
-  `CTDC_ASSERT(CheckAfterInit, |shadow_loaded_i |-> init_done_q)
-  `CTDC_ASSERT(WindowHeldUntilAck, win_req_i.valid && !win_ack_o |=> $stable(win_req_i))
-  `CTDC_ASSERT(AckHasRequest, win_ack_o |-> win_req_i.valid)
-  `CTDC_ASSERT(WindowChannelExists, win_req_i.valid |-> 32'(win_req_i.ch) < NumCh)
-  `CTDC_ASSERT(WindowEdgeSelect,
+  `CTDC_ASSERT(InitDoneStays_A, init_done_q |=> init_done_q)
+  `CTDC_ASSERT(WindowAfterInit_A, win_req_i.valid |-> init_done_q)
+  `CTDC_ASSERT(CheckAfterInit_A, |shadow_loaded_i |-> init_done_q)
+  `CTDC_ASSERT(WindowHeldUntilAck_A, win_req_i.valid && !win_ack_o |=> $stable(win_req_i))
+  `CTDC_ASSERT(AckHasRequest_A, win_ack_o |-> win_req_i.valid)
+  `CTDC_ASSERT(WindowChannelExists_A, win_req_i.valid |-> 32'(win_req_i.ch) < NumCh)
+  `CTDC_ASSERT(WindowEdgeSelect_A,
                win_req_i.valid && win_req_i.is_edge |-> win_req_i.edge_sel <= EdgeStep)
-  `CTDC_ASSERT(OneWindowIssue, $onehot0(win_issue))
+  `CTDC_ASSERT(OneWindowIssue_A, $onehot0(win_issue))
 
   for (genvar e = 0; e < NumEng; e++) begin : gen_eng_check
     `CTDC_ASSERT(
         EngineWriteOwnChannel,
         eng_wr_i[e].valid |-> eng_wr_i[e].ch == eng_ch_i[e] && 32'(eng_wr_i[e].ch) % NumEng == e)
-    `CTDC_ASSERT(ResultOwnChannel,
+    `CTDC_ASSERT(ResultOwnChannel_A,
                  cal_result_i[e].valid |->
                  cal_result_i[e].ch == eng_ch_i[e] && 32'(cal_result_i[e].ch) % NumEng == e)
   end
 
-  `CTDC_COVER(WindowWriteAck, win_ack_o && win_req_i.write)
-  `CTDC_COVER(WindowReadAck, win_ack_o && !win_req_i.write)
+  `CTDC_COVER(WindowWriteAck_C, win_ack_o && win_req_i.write)
+  `CTDC_COVER(WindowReadAck_C, win_ack_o && !win_req_i.write)
 
 endmodule

@@ -128,7 +128,7 @@ module ctdc_lut_channel
         .rdata_o(ram_rdata[b])
     );
 
-    `CTDC_ASSERT(OneAccessPerCycle, $onehot0({use_fill, use_lookup, use_eng, use_win, use_check}))
+    `CTDC_ASSERT(OneAccessPerCycle_A, $onehot0({use_fill, use_lookup, use_eng, use_win, use_check}))
   end
 
   // SWAP AND SHADOW VALIDITY
@@ -352,44 +352,44 @@ module ctdc_lut_channel
   assign win_active_read = win_sel_i & ~win_req_i.is_edge & ~win_req_i.write
       & (win_req_i.bank == bank_q);
 
-  `CTDC_ASSERT_KNOWN(LaneValidKnown, lane_o.valid)
-  `CTDC_ASSERT_KNOWN(SwapKnown, swap_o)
-  `CTDC_ASSERT_KNOWN(WinIssueKnown, win_issue_o)
+  `CTDC_ASSERT_KNOWN(LaneValidKnown_A, lane_o.valid)
+  `CTDC_ASSERT_KNOWN(SwapKnown_A, swap_o)
+  `CTDC_ASSERT_KNOWN(WinIssueKnown_A, win_issue_o)
 
-  `CTDC_ASSERT(LaneFollowsLookup, lookup_i.valid |-> ##3 lane_o.valid)
-  `CTDC_ASSERT(LaneHasLookup, lane_o.valid |-> $past(lookup_i.valid, 3))
-  `CTDC_ASSERT(LaneVersion, lane_o.valid |-> lane_o.ver == $past(version_q, 3))
-  `CTDC_ASSERT(VersionOnSwap, swap_o |=> version_q == $past(version_q) + 1'b1)
-  `CTDC_ASSERT(VersionOnlyOnSwap, !swap_o |=> $stable(version_q) && $stable(bank_q))
+  `CTDC_ASSERT(LaneFollowsLookup_A, lookup_i.valid |-> ##3 lane_o.valid)
+  `CTDC_ASSERT(LaneHasLookup_A, lane_o.valid |-> $past(lookup_i.valid, 3))
+  `CTDC_ASSERT(LaneVersion_A, lane_o.valid |-> lane_o.ver == $past(version_q, 3))
+  `CTDC_ASSERT(VersionOnSwap_A, swap_o |=> version_q == $past(version_q) + 1'b1)
+  `CTDC_ASSERT(VersionOnlyOnSwap_A, !swap_o |=> $stable(version_q) && $stable(bank_q))
 
-  `CTDC_ASSERT(NothingDuringFill,
+  `CTDC_ASSERT(NothingDuringFill_A,
                fill_i |-> !lookup_i.valid && !eng_we_i && !cal_load_i && !win_sel_i)
 
   // The engine writes the shadow bank only between cal_start_i and its result, when the
   // shadow is invalid, so a swap can never land in the middle of a table.
-  `CTDC_ASSERT(EngineWriteInvalidShadow, eng_we_i |-> !shadow_valid_q)
-  `CTDC_ASSERT(WindowWriteShadow, win_write |-> win_req_i.bank == shadow_bank && !swap_o)
-  `CTDC_ASSERT(EdgeLoadNotOnSwap, cal_load_i |-> !swap_o)
+  `CTDC_ASSERT(EngineWriteInvalidShadow_A, eng_we_i |-> !shadow_valid_q)
+  `CTDC_ASSERT(WindowWriteShadow_A, win_write |-> win_req_i.bank == shadow_bank && !swap_o)
+  `CTDC_ASSERT(EdgeLoadNotOnSwap_A, cal_load_i |-> !swap_o)
 
   // From the command to the end of its check the shadow bank belongs to the check.
   logic check_owns_shadow;
 
   assign check_owns_shadow = shadow_loaded_i | check_busy_o;
 
-  `CTDC_ASSERT(CheckAfterFill, shadow_loaded_i |-> !fill_i)
-  `CTDC_ASSERT(CheckNoEngine, check_owns_shadow |-> !eng_we_i && !cal_load_i && !cal_start_i)
-  `CTDC_ASSERT(CheckNoSwap, check_owns_shadow |-> !swap_o)
-  `CTDC_ASSERT(CheckNoShadowWindow,
+  `CTDC_ASSERT(CheckAfterFill_A, shadow_loaded_i |-> !fill_i)
+  `CTDC_ASSERT(CheckNoEngine_A, check_owns_shadow |-> !eng_we_i && !cal_load_i && !cal_start_i)
+  `CTDC_ASSERT(CheckNoSwap_A, check_owns_shadow |-> !swap_o)
+  `CTDC_ASSERT(CheckNoShadowWindow_A,
                check_owns_shadow && win_sel_i |-> win_req_i.bank == bank_q)
-  `CTDC_ASSERT(CheckShadowInvalid, check_busy_o |-> !shadow_valid_q)
+  `CTDC_ASSERT(CheckShadowInvalid_A, check_busy_o |-> !shadow_valid_q)
 
-  `CTDC_COVER(SwapWithLookup, swap_o && lookup_i.valid)
-  `CTDC_COVER(SwapWithLookupInFlight, swap_o && read_valid_q)
-  `CTDC_COVER(ActiveReadHeldByLookup, win_active_read && !win_issue_o)
-  `CTDC_COVER(ActiveReadDuringCheck, win_active_read && win_issue_o && check_busy_o)
-  `CTDC_COVER(LookupBelow, lookup_read && below)
-  `CTDC_COVER(LookupAbove, lookup_read && above)
-  `CTDC_COVER(ClampLow, mul_valid_q && !mul_ovf_q && mul_below_q && sum[SumW-1])
-  `CTDC_COVER(ClampHigh, mul_valid_q && !mul_ovf_q && !mul_below_q && |sum[SumW-2:XW])
+  `CTDC_COVER(SwapWithLookup_C, swap_o && lookup_i.valid)
+  `CTDC_COVER(SwapWithLookupInFlight_C, swap_o && read_valid_q)
+  `CTDC_COVER(ActiveReadHeldByLookup_C, win_active_read && !win_issue_o)
+  `CTDC_COVER(ActiveReadDuringCheck_C, win_active_read && win_issue_o && check_busy_o)
+  `CTDC_COVER(LookupBelow_C, lookup_read && below)
+  `CTDC_COVER(LookupAbove_C, lookup_read && above)
+  `CTDC_COVER(ClampLow_C, mul_valid_q && !mul_ovf_q && mul_below_q && sum[SumW-1])
+  `CTDC_COVER(ClampHigh_C, mul_valid_q && !mul_ovf_q && !mul_below_q && |sum[SumW-2:XW])
 
 endmodule

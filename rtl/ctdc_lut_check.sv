@@ -143,23 +143,23 @@ module ctdc_lut_check
   assign fail_o = done & (order_bad_q | fail_q);
 
   // ASSERTIONS
-  `CTDC_ASSERT_KNOWN(BusyKnown, busy_o)
-  `CTDC_ASSERT_KNOWN(ResultKnown, {pass_o, fail_o})
+  `CTDC_ASSERT_KNOWN(BusyKnown_A, busy_o)
+  `CTDC_ASSERT_KNOWN(ResultKnown_A, {pass_o, fail_o})
 
-  `CTDC_ASSERT(StartWhenIdle, start_i |-> state_q == CheckIdle)
-  `CTDC_ASSERT(EdgesHeld, busy_o |-> $stable(edge_i))
-  `CTDC_ASSERT(ReadInSpan, read_o |-> addr_o >= edge_i.k_lo && addr_o <= edge_i.k_hi)
-  `CTDC_ASSERT(ReadAdvances, read_o && !last_read |=> read_o && addr_o == $past(addr_o) + 1'b1)
-  `CTDC_ASSERT(DrainEnds, read_o && last_read |-> ##3 done)
-  `CTDC_ASSERT(EmptySpanEnds, start_i && edge_i.k_lo > edge_i.k_hi |=> done)
-  `CTDC_ASSERT(OneResult, !(pass_o && fail_o))
-  `CTDC_ASSERT(ResultEndsBusy, pass_o || fail_o |-> busy_o ##1 !busy_o)
+  `CTDC_ASSERT(StartWhenIdle_A, start_i |-> state_q == CheckIdle)
+  `CTDC_ASSERT(EdgesHeld_A, busy_o |-> $stable(edge_i))
+  `CTDC_ASSERT(ReadInSpan_A, read_o |-> addr_o >= edge_i.k_lo && addr_o <= edge_i.k_hi)
+  `CTDC_ASSERT(ReadAdvances_A, read_o && !last_read |=> read_o && addr_o == $past(addr_o) + 1'b1)
+  `CTDC_ASSERT(DrainEnds_A, read_o && last_read |-> ##3 done)
+  `CTDC_ASSERT(EmptySpanEnds_A, start_i && edge_i.k_lo > edge_i.k_hi |=> done)
+  `CTDC_ASSERT(OneResult_A, !(pass_o && fail_o))
+  `CTDC_ASSERT(ResultEndsBusy_A, pass_o || fail_o |-> busy_o ##1 !busy_o)
 
-  `CTDC_COVER(CheckPass, pass_o)
-  `CTDC_COVER(CheckFailOrder, fail_o && order_bad_q)
-  `CTDC_COVER(CheckStepDown, word_tag_q.valid && step_down)
-  `CTDC_COVER(CheckLowGap, word_tag_q.valid && low_gap)
-  `CTDC_COVER(CheckHighGap, word_tag_q.valid && high_gap)
-  `CTDC_COVER(CheckOneWord, start_i && edge_i.k_lo == edge_i.k_hi)
+  `CTDC_COVER(CheckPass_C, pass_o)
+  `CTDC_COVER(CheckFailOrder_C, fail_o && order_bad_q)
+  `CTDC_COVER(CheckStepDown_C, word_tag_q.valid && step_down)
+  `CTDC_COVER(CheckLowGap_C, word_tag_q.valid && low_gap)
+  `CTDC_COVER(CheckHighGap_C, word_tag_q.valid && high_gap)
+  `CTDC_COVER(CheckOneWord_C, start_i && edge_i.k_lo == edge_i.k_hi)
 
 endmodule

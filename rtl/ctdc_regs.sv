@@ -626,23 +626,23 @@ module ctdc_regs
     end
   end
 
-  `CTDC_ASSERT(a_ready_in_access, pready_o |-> psel_i && penable_i)
-  `CTDC_ASSERT(a_slverr_with_ready, pslverr_o |-> pready_o)
-  `CTDC_ASSERT(a_setup_then_access, psel_i && !penable_i |=> psel_i && penable_i)
-  `CTDC_ASSERT(a_access_held, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
-                              ({pwrite_i, paddr_i, pwdata_i, pstrb_i}))
-  `CTDC_ASSERT(a_access_in_access_phase, access |-> psel_i && penable_i && !pready_o)
-  `CTDC_ASSERT(a_one_wait_state, access && !win_go |=> pready_o)
-  `CTDC_ASSERT(a_ready_once, pready_o |=> !pready_o)
-  `CTDC_ASSERT(a_load_held, (load_cmd_o & ~hold_o) == '0)
-  `CTDC_ASSERT(a_lut_held, hold_lut == (access && is_lut))
-  `CTDC_ASSERT(a_load_not_checking, (load_cmd_o & check_busy_i) == '0)
-  `CTDC_ASSERT(a_win_write_shadow, win_req_o.valid && win_req_o.write |-> !win_bank_active)
-  `CTDC_ASSERT(a_rebase_held, rebase_req_q.valid && !rebase_applied_i |=> $stable(rebase_req_q))
-  `CTDC_ASSERT(a_rebase_expected, rebase_applied_i |-> rebase_req_q.valid)
-  `CTDC_ASSERT(a_holdoff_floor, holdoff_q >= HoldoffW'(HoldoffMin))
-  `CTDC_ASSERT(a_cal_m_range, cal_m_q >= MW'(MMin) && cal_m_q <= MW'(MMax))
-  `CTDC_ASSERT(a_timeout_nonzero, cal_timeout_q != '0)
-  `CTDC_ASSERT_KNOWN(a_apb_known, {pready_o, pslverr_o})
+  `CTDC_ASSERT(ReadyInAccess_A, pready_o |-> psel_i && penable_i)
+  `CTDC_ASSERT(SlverrWithReady_A, pslverr_o |-> pready_o)
+  `CTDC_ASSERT(SetupThenAccess_A, psel_i && !penable_i |=> psel_i && penable_i)
+  `CTDC_ASSERT(AccessHeld_A, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
+                             ({pwrite_i, paddr_i, pwdata_i, pstrb_i}))
+  `CTDC_ASSERT(AccessInAccessPhase_A, access |-> psel_i && penable_i && !pready_o)
+  `CTDC_ASSERT(OneWaitState_A, access && !win_go |=> pready_o)
+  `CTDC_ASSERT(ReadyOnce_A, pready_o |=> !pready_o)
+  `CTDC_ASSERT(LoadHeld_A, (load_cmd_o & ~hold_o) == '0)
+  `CTDC_ASSERT(LutHeld_A, hold_lut == (access && is_lut))
+  `CTDC_ASSERT(LoadNotChecking_A, (load_cmd_o & check_busy_i) == '0)
+  `CTDC_ASSERT(WinWriteShadow_A, win_req_o.valid && win_req_o.write |-> !win_bank_active)
+  `CTDC_ASSERT(RebaseHeld_A, rebase_req_q.valid && !rebase_applied_i |=> $stable(rebase_req_q))
+  `CTDC_ASSERT(RebaseExpected_A, rebase_applied_i |-> rebase_req_q.valid)
+  `CTDC_ASSERT(HoldoffFloor_A, holdoff_q >= HoldoffW'(HoldoffMin))
+  `CTDC_ASSERT(CalMRange_A, cal_m_q >= MW'(MMin) && cal_m_q <= MW'(MMax))
+  `CTDC_ASSERT(TimeoutNonzero_A, cal_timeout_q != '0)
+  `CTDC_ASSERT_KNOWN(ApbKnown_A, {pready_o, pslverr_o})
 
 endmodule

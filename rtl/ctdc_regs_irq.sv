@@ -194,15 +194,15 @@ module ctdc_regs_irq
   assign load_fail_o   = load_fail_q;
 
   // ASSERTIONS
-  `CTDC_ASSERT(a_irq_set_wins, irq_set != '0 |=> (irq_status_q & $past(irq_set)) == $past(irq_set))
-  `CTDC_ASSERT_KNOWN(a_irq_known, irq_o)
-  `CTDC_COVER(c_irq_set_and_clear,
+  `CTDC_ASSERT(IrqSetWins_A, irq_set != '0 |=> (irq_status_q & $past(irq_set)) == $past(irq_set))
+  `CTDC_ASSERT_KNOWN(IrqKnown_A, irq_o)
+  `CTDC_COVER(IrqSetAndClear_C,
               wr_i.valid && wr_i.sel == RegIrqStatus && (cmd[NumIrq-1:0] & irq_set) != '0)
-  `CTDC_COVER(c_load_fail, check_fail_i != '0)
+  `CTDC_COVER(LoadFail_C, check_fail_i != '0)
 
   for (genvar c = 0; c < NumCh; c++) begin : gen_sticky
-    `CTDC_ASSERT(a_sticky_set_wins, drift_fault_i[c] |=> sticky_q[c].drift_fault)
-    `CTDC_ASSERT(a_load_fail_set_wins, check_fail_i[c] |=> load_fail_q[c])
+    `CTDC_ASSERT(StickySetWins_A, drift_fault_i[c] |=> sticky_q[c].drift_fault)
+    `CTDC_ASSERT(LoadFailSetWins_A, check_fail_i[c] |=> load_fail_q[c])
   end
 
 endmodule

@@ -198,11 +198,11 @@ module ctdc_regs_win
   assign vref_wr_o   = vref_wr_q;
 
   // ASSERTIONS
-  `CTDC_ASSERT(a_no_access_in_window, access_i |-> win_state_q == WinIdle)
-  `CTDC_ASSERT(a_go_with_access, go_i |-> access_i)
-  `CTDC_ASSERT(a_win_held, win_req_q.valid && !win_ack_i |=> win_req_q.valid && $stable(win_req_q))
-  `CTDC_ASSERT(a_win_ack_expected, win_ack_i |-> win_req_q.valid)
-  `CTDC_ASSERT_KNOWN(a_win_known, win_req_q.valid)
-  `CTDC_COVER(c_window_rmw, win_state_q == WinMerge)
+  `CTDC_ASSERT(NoAccessInWindow_A, access_i |-> win_state_q == WinIdle)
+  `CTDC_ASSERT(GoWithAccess_A, go_i |-> access_i)
+  `CTDC_ASSERT(WinHeld_A, win_req_q.valid && !win_ack_i |=> win_req_q.valid && $stable(win_req_q))
+  `CTDC_ASSERT(WinAckExpected_A, win_ack_i |-> win_req_q.valid)
+  `CTDC_ASSERT_KNOWN(WinKnown_A, win_req_q.valid)
+  `CTDC_COVER(WindowRmw_C, win_state_q == WinMerge)
 
 endmodule

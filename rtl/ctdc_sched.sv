@@ -261,28 +261,28 @@ module ctdc_sched
   // ASSERTIONS
   for (genvar c = 0; c < NumCh; c++) begin : gen_foreign
     if (c % NumEng != Engine) begin : gen_check
-      `CTDC_ASSERT(a_foreign_quiet, !cal_start_o[c] && !swap_req_o[c])
+      `CTDC_ASSERT(ForeignQuiet_A, !cal_start_o[c] && !swap_req_o[c])
     end else begin : gen_own
-      `CTDC_ASSERT(a_swap_honoured, swap_req_o[c] && shadow_valid_i[c] |-> swap_i[c])
+      `CTDC_ASSERT(SwapHonoured_A, swap_req_o[c] && shadow_valid_i[c] |-> swap_i[c])
     end
   end
 
-  `CTDC_ASSERT(a_state_legal, state_q inside {CalIdle, CalDrain, CalCollect, CalScan, CalSettle})
-  `CTDC_ASSERT(a_start_from_drain, eng_start_q |-> $past(state_q == CalDrain)
-                                   && state_q == CalCollect)
-  `CTDC_ASSERT(a_start_pair, eng_start_q == (cal_start_q != '0))
-  `CTDC_ASSERT(a_start_one_hot, $onehot0(cal_start_q))
-  `CTDC_ASSERT(a_start_own_channel, eng_start_q |-> cal_start_q[slot_q])
-  `CTDC_ASSERT(a_start_drained, eng_start_q |-> $past(drained))
-  `CTDC_ASSERT(a_channel_held, state_q != CalIdle |=> $stable(slot_q))
-  `CTDC_ASSERT(a_ready_not_busy, state_q != CalIdle |-> !ready_q[slot_q])
-  `CTDC_ASSERT(a_not_loading, state_q != CalIdle |-> !loading_q[slot_q] && !slot_checking[slot_q])
-  `CTDC_ASSERT(a_result_channel, result_valid_i |-> result_ch_i == eng_ch_o)
-  `CTDC_ASSERT(a_result_in_scan, result_valid_i |-> state_q == CalScan)
-  `CTDC_ASSERT(a_hist_busy_after_abort, hist_abort_i |=> !hist_idle_i)
-  `CTDC_ASSERT_KNOWN(a_outputs_known, {state_q, slot_q, eng_start_q, cal_start_q, swap_req_q})
-  `CTDC_COVER(c_auto_swap, state_q == CalSettle && swap_req_q[slot_q])
-  `CTDC_COVER(c_abort, state_q == CalCollect && hist_abort_i)
-  `CTDC_COVER(c_loaded_ready, (loading_q & ready_d) != '0)
+  `CTDC_ASSERT(StateLegal_A, state_q inside {CalIdle, CalDrain, CalCollect, CalScan, CalSettle})
+  `CTDC_ASSERT(StartFromDrain_A, eng_start_q |-> $past(state_q == CalDrain)
+                                 && state_q == CalCollect)
+  `CTDC_ASSERT(StartPair_A, eng_start_q == (cal_start_q != '0))
+  `CTDC_ASSERT(StartOneHot_A, $onehot0(cal_start_q))
+  `CTDC_ASSERT(StartOwnChannel_A, eng_start_q |-> cal_start_q[slot_q])
+  `CTDC_ASSERT(StartDrained_A, eng_start_q |-> $past(drained))
+  `CTDC_ASSERT(ChannelHeld_A, state_q != CalIdle |=> $stable(slot_q))
+  `CTDC_ASSERT(ReadyNotBusy_A, state_q != CalIdle |-> !ready_q[slot_q])
+  `CTDC_ASSERT(NotLoading_A, state_q != CalIdle |-> !loading_q[slot_q] && !slot_checking[slot_q])
+  `CTDC_ASSERT(ResultChannel_A, result_valid_i |-> result_ch_i == eng_ch_o)
+  `CTDC_ASSERT(ResultInScan_A, result_valid_i |-> state_q == CalScan)
+  `CTDC_ASSERT(HistBusyAfterAbort_A, hist_abort_i |=> !hist_idle_i)
+  `CTDC_ASSERT_KNOWN(OutputsKnown_A, {state_q, slot_q, eng_start_q, cal_start_q, swap_req_q})
+  `CTDC_COVER(AutoSwap_C, state_q == CalSettle && swap_req_q[slot_q])
+  `CTDC_COVER(Abort_C, state_q == CalCollect && hist_abort_i)
+  `CTDC_COVER(LoadedReady_C, (loading_q & ready_d) != '0)
 
 endmodule

@@ -213,12 +213,12 @@ module ctdc_seq
   end
 
   // ASSERTIONS
-  `CTDC_ASSERT(a_arms_exclusive, (trig_arm_o & cal_arm_o) == '0)
-  `CTDC_ASSERT(a_swap_needs_table, (swap_req_o & ~(shadow_valid_i & gain_ready_i)) == '0)
-  `CTDC_ASSERT(a_no_start_checking, (cal_start_o & check_busy_i) == '0)
-  `CTDC_ASSERT(a_start_pairs, $countones(cal_start_o) == $countones(eng_start_o))
-  `CTDC_ASSERT_KNOWN(a_outputs_known, {trig_arm_o, cal_arm_o, eng_start_o, cal_start_o, swap_req_o,
-                                       shadow_loaded_o, win_req_o.valid, vref_wr_o.valid,
-                                       rebase_req_o.valid})
+  `CTDC_ASSERT(ArmsExclusive_A, (trig_arm_o & cal_arm_o) == '0)
+  `CTDC_ASSERT(SwapNeedsTable_A, (swap_req_o & ~(shadow_valid_i & gain_ready_i)) == '0)
+  `CTDC_ASSERT(NoStartChecking_A, (cal_start_o & check_busy_i) == '0)
+  `CTDC_ASSERT(StartPairs_A, $countones(cal_start_o) == $countones(eng_start_o))
+  `CTDC_ASSERT_KNOWN(OutputsKnown_A, {trig_arm_o, cal_arm_o, eng_start_o, cal_start_o, swap_req_o,
+                                      shadow_loaded_o, win_req_o.valid, vref_wr_o.valid,
+                                      rebase_req_o.valid})
 
 endmodule
