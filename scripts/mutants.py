@@ -18,7 +18,7 @@ UNITS = {
     "drift": ["rtl/ctdc_drift_pkg.sv", "rtl/ctdc_drift.sv", "rtl/ctdc_gain_mul.sv", "rtl/ctdc_divider.sv",
               "rtl/ctdc_drift_acc.sv"],
     "merge": ["rtl/ctdc_merge_pkg.sv", "rtl/ctdc_merge.sv", "rtl/ctdc_lane_stage.sv", "rtl/ctdc_sort.sv",
-              "rtl/ctdc_stream_fifo.sv"],
+              "rtl/ctdc_stream_fifo.sv", "rtl/ctdc_ram_2p.sv"],
     "hist": ["rtl/ctdc_hist_pkg.sv", "rtl/ctdc_hist.sv"],
     "cdf": ["rtl/ctdc_cdf_pkg.sv", "rtl/ctdc_cdf.sv"],
     "seq": ["rtl/ctdc_seq_pkg.sv", "rtl/ctdc_seq.sv", "rtl/ctdc_regs.sv", "rtl/ctdc_regs_irq.sv",
@@ -104,6 +104,7 @@ def candidates():
             with open(path) as handle:
                 lines = handle.readlines()
             checker = 0
+            macro = 0
             for number, text in enumerate(lines, 1):
                 body = text.split("//")[0].rstrip()
                 # Code that only feeds the assertions is not part of the design.
@@ -114,6 +115,14 @@ def candidates():
                 elif checker and re.match(r"\s*`endif", body):
                     checker -= 1
                 if checker:
+                    continue
+                # The macro branch of a RAM wrapper is never simulated, so no test could catch a fault
+                # in it. Its behavioural model after `else is drawn from.
+                if re.match(r"\s*`ifdef\s+CTDC_ASAP7", body):
+                    macro = 1
+                elif macro and re.match(r"\s*`(else|endif)", body):
+                    macro = 0
+                if macro:
                     continue
                 if not body.strip() or SKIP.match(body) or "CTDC_" in body or ": gen_" in body \
                         or "rst_ni" in body or "|->" in body or "|=>" in body:
@@ -142,7 +151,19 @@ def draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     pool = candidates()
     new_rows = []
-    if not rows:
+    if args.files:
+        # A draw over named files adds its rows, half of them in control logic, whatever the table
+        # holds.
+        named = args.files.split(",")
+        unknown = [path for path in named if path not in sum(UNITS.values(), [])]
+        if unknown:
+            sys.exit(f"in no unit of UNITS: {', '.join(unknown)}")
+        for kind, want in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+            fresh = [item for item in pool[kind]
+                     if item.split("\t")[1] in named and tuple(item.split("\t")[1:3]) not in taken]
+            chosen = shuf(fresh, want, f"crescent-files-{kind}-{len(rows)}")
+            new_rows.extend(make_row(item, kind, args) for item in chosen)
+    elif not rows:
         # First draw: each unit gets its share of the rows, split between the two kinds.
         units = list(UNITS)
         for position, unit in enumerate(units):
@@ -394,6 +415,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_cmd = sub.add_parser("draw")
     draw_cmd.add_argument("--count", type=int, default=30)
+    draw_cmd.add_argument("--files", default="", help="draw --count rows from these files only")
     follow_cmd = sub.add_parser("follow")
     follow_cmd.add_argument("--since", required=True, help="revision at which the table was last right")
     follow_cmd.add_argument("--write", action="store_true", help="update the table")
