@@ -224,12 +224,35 @@ Cover points take no waiver.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in
-control logic and 15 in data logic, four or five in each of the seven units.
-The lines were drawn by ``make mutants-draw`` with ``shuf`` from a fixed random
-source, and each fault was taken from a fixed list of operators. Each row gives
-the file, line, old text, new text, the run-list line of the test that catches
-it and, for a survivor, the reason it is waived. Later draws only add rows.
+The mutant table ``dv/mutants/mutants.tsv`` holds 38 one-line faults, 19 in
+control logic and 19 in data logic. The first draw of 30 rows gave four or five
+to each of the seven units. Two later draws were restricted to named files with
+``scripts/mutants.py draw --files``, and each took half its rows from control
+logic. They added six rows from the interrupt and LUT window parts of the
+register block (M31 to M36) and two from the check of a loaded table (M37 and
+M38). The lines were drawn with ``shuf`` from a fixed random source, and each
+fault was taken from a fixed list of operators. Each row gives the file, line,
+old text, new text, the run-list line of the test that catches it and, for a
+survivor, the reason it is waived. Later draws only add rows.
+
+The draw leaves out the assertion sections and the macro branch of the RAM
+wrappers (``CTDC_ASAP7``), which no simulation compiles. ``ctdc_lane_stage``
+and the behavioural model of ``ctdc_ram_2p`` hold no line that an operator of
+the list changes, so they have no row. The rows of the later draws failed their
+tests as follows.
+
+=== ========================= ======= ======================= ========================================
+Row Line                      Kind    Killed by               Failure seen
+=== ========================= ======= ======================= ========================================
+M31 ``ctdc_regs_irq.sv:110``  control ``cal_stuck small 8``   CAL_PASS interrupt on a failed table
+M32 ``ctdc_regs_irq.sv:115``  data    ``stream small 14``     drop interrupt with ``TREADY`` held high
+M33 ``ctdc_regs_win.sv:67``   data    ``window_rmw small 36`` EDGE_STEP reads 0 after a partial write
+M34 ``ctdc_regs_win.sv:90``   data    ``window_rmw small 36`` LUT_DATA reads every field bit set
+M35 ``ctdc_regs_win.sv:130``  control ``window_rmw small 36`` ``CheckNoShadowWindow_A`` in the LUT
+M36 ``ctdc_regs_win.sv:146``  control ``window_rmw small 36`` no ``PREADY`` on a partly strobed write
+M37 ``ctdc_lut_check.sv:84``  data    ``load_bad small 30``   ``CheckPassMeansValid_A`` on a step down
+M38 ``ctdc_lut_check.sv:142`` control ``load_good small 28``  a passing table reported as failed
+=== ========================= ======= ======================= ========================================
 
 ``make mutants`` copies ``rtl/``, ``dv/``, ``scripts/`` and ``formal/`` into
 ``build/mutants/<id>``, applies the row to the copy and runs its test line
