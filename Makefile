@@ -64,7 +64,7 @@ mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) --units $(MUTANT_UNITS)
 
 mutants-draw:
-	python3 scripts/mutants.py draw
+	python3 scripts/mutants.py draw $(DRAW_ARGS)
 
 # SYNTHESIS AND LAYOUT
 synth:
