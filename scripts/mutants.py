@@ -23,6 +23,12 @@ UNITS = {
     "cdf": ["rtl/ctdc_cdf_pkg.sv", "rtl/ctdc_cdf.sv"],
     "seq": ["rtl/ctdc_seq_pkg.sv", "rtl/ctdc_seq.sv", "rtl/ctdc_regs.sv", "rtl/ctdc_regs_irq.sv",
             "rtl/ctdc_regs_win.sv", "rtl/ctdc_arm.sv", "rtl/ctdc_sched.sv"],
+    "trig_front": ["rtl/ctdc_trig_prefix.sv", "rtl/ctdc_trig_front.sv"],
+    "trig_width": ["rtl/ctdc_trig_width.sv"],
+    "trig_serial": ["rtl/ctdc_trig_serial.sv"],
+    "trig_accept": ["rtl/ctdc_trig_accept.sv"],
+    "trig_interp": ["rtl/ctdc_trig_interp.sv"],
+    "trig_regs": ["rtl/ctdc_trig_regs.sv", "rtl/ctdc_trig_regs_stat.sv"],
 }
 
 # First test tried on each unit's mutants; the table names the test that catches each one.
@@ -34,6 +40,12 @@ UNIT_TEST = {
     "hist": "unit_hist large 1",
     "cdf": "unit_hist large 1",
     "seq": "arming small 10",
+    "trig_front": "unit_trig_prefix large 1",
+    "trig_width": "unit_trig_prefix large 1",
+    "trig_serial": "unit_trig_serial large 1",
+    "trig_accept": "trig_random large 189",
+    "trig_interp": "unit_trig_interp large 1",
+    "trig_regs": "unit_trig_regs large 1",
 }
 
 # Fixed operator list, tried in this order on a drawn line.
