@@ -281,7 +281,9 @@ in the judgement of an unmarked word.
 Commands act on the word in this order before it is judged: ENABLE low
 (disarms, ends the holdoff and clears single done, a pending force and the
 timer), ENABLE rising, the marked word (ends the holdoff and the timer, and
-arms in normal and auto modes), ARM and FORCE. A forced trigger is taken only when the word is valid, enabled, armed and not
+arms in normal and auto modes), ARM and FORCE. A FORCE is dropped while single
+done is still set after that, because it would otherwise fire at the next ARM.
+A forced trigger is taken only when the word is valid, enabled, armed and not
 blocked at any lane and has no eligible real flag.
 
 Holdoff. The word after a trigger is always blocked, and in that cycle the
