@@ -8,6 +8,11 @@ from pathlib import Path
 TARGET = 90.0
 DECISIONS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 AREAS_SHOWN = 20
+BLOCKS = ("Crescent-TDC", "trigger engine")
+
+
+def block_of(file):
+    return BLOCKS[1] if Path(file).name.startswith("ctdc_trig_") else BLOCKS[0]
 
 
 def fail(message):
@@ -157,6 +162,7 @@ def main():
     # PER FILE
     print(f"{'file':28} {'lines':>17} {'branches':>17}")
     total = [0, 0, 0, 0]
+    block_total = {block: [0, 0, 0, 0] for block in BLOCKS}
     for file in sorted({str(path) for path in Path("rtl").glob("*.sv")} | set(line_hits)):
         hits = line_hits.get(file, {})
         line_hit, line_count = sum(hits.values()), len(hits)
@@ -167,6 +173,9 @@ def main():
         print(f"{file:28} {line_hit:5}/{line_count:<5}{percent(line_hit, line_count):5.1f}%"
               f" {branch_hit:5}/{branch_count:<5}{percent(branch_hit, branch_count):5.1f}%")
         total = [a + b for a, b in zip(total, (line_hit, line_count, branch_hit, branch_count))]
+        block = block_of(file)
+        block_total[block] = [a + b for a, b in zip(block_total[block],
+                                                    (line_hit, line_count, branch_hit, branch_count))]
 
     # UNCOVERED AREAS
     areas = [area for file in line_hits for area in uncovered_areas(file, line_hits[file])]
@@ -187,10 +196,21 @@ def main():
         print(f"  {file}:{line} {name}")
 
     # SUMMARY
+    # Each block must meet the targets on its own, so one block's margin cannot hide the other.
     line_total = percent(total[0], total[1])
     branch_total = percent(total[2], total[3])
     below = line_total < TARGET or branch_total < TARGET or missed
     print(f"\nwaivers applied: {len(waivers)}, points waived: {waived_points}")
+    for block, (line_hit, line_count, branch_hit, branch_count) in block_total.items():
+        if not line_count:
+            print(f"{block}: no line points")
+            below = True
+            continue
+        block_line = percent(line_hit, line_count)
+        block_branch = percent(branch_hit, branch_count)
+        below = below or block_line < TARGET or block_branch < TARGET
+        print(f"{block}: lines {line_hit}/{line_count} {block_line:.1f}%, "
+              f"branches {branch_hit}/{branch_count} {block_branch:.1f}%")
     print(f"line coverage    {total[0]}/{total[1]} {line_total:.1f}% (target {TARGET:.0f}%)")
     print(f"branch coverage  {total[2]}/{total[3]} {branch_total:.1f}% (target {TARGET:.0f}%)")
     print(f"cover points     {len(covers) - len(missed)} of {len(covers)} hit (target all)")
