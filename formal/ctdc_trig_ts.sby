@@ -1,0 +1,21 @@
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_trig_pkg.sv rtl/ctdc_trig_recip_pkg.sv rtl/ctdc_trig_accept.sv rtl/ctdc_trig_interp.sv ctdc_trig_ts_formal.sv --top ctdc_trig_ts_formal
+prep -top ctdc_trig_ts_formal
+memory_map
+opt -fast
+
+[files]
+rtl/include/ctdc_assert.svh ../rtl/include/ctdc_assert.svh
+rtl/ctdc_pkg.sv ../rtl/ctdc_pkg.sv
+rtl/ctdc_trig_pkg.sv ../rtl/ctdc_trig_pkg.sv
+rtl/ctdc_trig_recip_pkg.sv ../rtl/ctdc_trig_recip_pkg.sv
+rtl/ctdc_trig_accept.sv ../rtl/ctdc_trig_accept.sv
+rtl/ctdc_trig_interp.sv ../rtl/ctdc_trig_interp.sv
+ctdc_trig_ts_formal.sv
