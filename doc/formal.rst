@@ -366,3 +366,206 @@ Proof or check            Status Time
 eqy M07                   PASS   28 s
 eqy M25                   PASS   39 s
 ========================= ====== =====
+
+Trigger engine
+--------------
+
+We prove the main properties of the digital trigger engine on its units, each
+with a harness in ``formal/`` that instantiates the real RTL, keeps a small
+model of its own and states the properties as immediate assertions. Every proof is a
+k-induction with smtbmc and yices, run by ``scripts/formal.sh`` like the proofs
+above. The harnesses read ``rtl/ctdc_trig_pkg.sv`` for widths, stage numbers
+and the reset values of the register map, and nothing else of the design.
+
+========================= ============================================================ ===== ====================== =====
+Proof                     Properties                                                   Depth Size                   Time
+========================= ============================================================ ===== ====================== =====
+``ctdc_trig_prefix``      every output lane equals the lane-by-lane loop, for every    1     32 lanes, 1-bit value  2 s
+                          decision, value and carry
+``ctdc_trig_front``       states, rises and falls of levels A, B and C equal the       2     32 lanes, NumCh = 2    19 s
+                          sequential hysteresis comparator, for every word, level
+                          setting and carried state, with the restart rule
+\                         the source word is the one the active set selects            2     32 lanes, NumCh = 2    19 s
+``ctdc_trig_accept``      two triggers at least max(HOLDOFF, 64) samples apart,        3     full widths            6 s
+                          counted as 32 x words + lane difference, unless a marked
+                          word or ENABLE low came between
+\                         a real winner sits on the earliest unblocked flag of the     3     full widths            6 s
+                          mode in its word
+\                         a forced winner sits on lane 0 of a valid word that no       3     full widths            6 s
+                          lane of which is blocked and that has no flag
+\                         no second single-mode trigger without ARM, ENABLE rising or  3     full widths            6 s
+                          an APPLY that arms
+``ctdc_trig_latency``     a winner only for a valid word, carrying the cycle of that   3     NumCh = 2, free        6 s
+                          word's input cycle, 6 cycles later                                 qualifier flags
+\                         exactly one record per winner, 8 cycles after it, and no     3     NumCh = 2              6 s
+                          record without one
+\                         the record holds the word of input cycle w in cycle w + 14,  3     NumCh = 2              6 s
+                          with the winner's seq, mode and forced flag, a forced ts of
+                          cycle x 2^24 and a real ts whose cycle part is the word's
+                          cycle or one less
+``ctdc_trig_ts``          a winner's sample interval lies above the one before it,     3     full widths            168 s
+                          unless a marked word was judged between them
+\                         a real record's ts lies in [c x 2^24 + (i - 1) x 2^19,       3     full widths            168 s
+                          c x 2^24 + i x 2^19] of its winner, a forced one is
+                          c x 2^24
+\                         a record's ts is greater than the previous record's,         3     full widths            168 s
+                          unless a marked word was judged between their winners
+========================= ============================================================ ===== ====================== =====
+
+Times are those of the full ``scripts/formal.sh`` run given below.
+
+The front proof works on the input register. It keeps its own copy of the
+input register, the restart rule and the settings copy, and checks that the
+unit selects the same words and levels. Its decisions apply the level rule (set
+at or above T, clear below T - H) to the unit's selected words and levels, so
+the two compare the same signals. The decisions are registered and the
+sequential loop runs over them one cycle later, carrying its own lane 31 from
+word to word, and its result is compared with ``front_o`` in cycle 2. With
+decisions formed from its own selection, the same proof took 270 s, almost all
+of it in the comparators. The prefix proof covers the scan by itself at the
+full 32 lanes.
+
+The accept proof watches the winner output. It delays the front's flags, marks
+and valid bits by its own three stages, keeps its own copy of the mode, slope,
+arming and HOLDOFF, and keeps the position of the last winner (words since its
+word, its lane and its holdoff). From these it forms the blocked lanes and the
+flags of the mode for every judged word and compares them with the next winner.
+Its support ties the holdoff countdown of the unit to that position
+(``remain`` = lane + holdoff - 32 x words while the countdown runs), the single
+flag to the disarmed state and both settings copies to each other. HOLDOFF and
+AUTO_TIMEOUT are free at their full 32 bits.
+
+The latency proof runs ``ctdc_trig_front``, ``ctdc_trig_accept`` and
+``ctdc_trig_interp`` together, with the width and serial flags as free inputs,
+so it holds whatever flags the qualifiers raise. Their own timing is asserted
+in simulation (``Latency_A`` of both). The support follows the valid bit and
+cycle of every word through the front, the accept delay line and the eight
+interpolation stages.
+
+The timestamp proof runs ``ctdc_trig_accept`` and ``ctdc_trig_interp`` with a
+free front output. The cycle steps by one every cycle, stays at 16 or above
+and never reaches 2^48 - 1, so neither the cycle nor a lane 0 borrow wraps and
+timestamps are compared as plain 72-bit unsigned numbers. The harness follows
+every winner through the eight stages with its sample interval and its n and d,
+and asserts the reciprocal, the bound of the phase product on the two partial
+products, and the partial timestamp of stages 5 to 7 as induction support. The
+phase bound is proved there, not assumed. Records are compared with the one
+before them in leaving order. A marked word judged between two winners starts
+a new sequence, because the holdoff ends there and the word after a trigger
+can then take the next one, whose interval can touch the previous one.
+
+Assumptions
+~~~~~~~~~~~
+
+========================== ================================================================ ==================================================
+Proof                      Assumption                                                       Reason
+========================== ================================================================ ==================================================
+all but prefix             Reset is low in the first cycle and high after it                Reset under traffic is left to simulation
+front                      A marked set has H <= T on every level and both sources below    APPLY refuses other sets
+                           NumCh
+accept, latency            Marks are restarts, at least 9 words apart                       APPLY is answered only after its mark is judged,
+                                                                                            asserted as ``ApplySpacing_A``, ``MarkRestart_A``
+latency                    The active set changes only with the APPLY pulse, HOLDOFF at     ``CfgAtApply_A``, ``HoldoffFloor_A``
+                           least 64
+ts                         The cycle of the front output steps by one every cycle, from 16  Time base without steps or wrap in the window
+                           to below 2^48 - 1
+ts                         A real winner's samples lie on either side of its level (x[i-1]  The crossing the front reports, asserted at the
+                           < T <= x[i] rising, x[i] < T - H <= x[i-1] falling)              interpolation as ``RiseRange_A``, ``FallRange_A``
+ts                         Marks are restarts, at least 9 words apart                       As for accept
+========================== ================================================================ ==================================================
+
+ARM, FORCE, ENABLE, the active set, the ADC words and cycles, the width and
+serial flags and the front output of the accept proof are otherwise free in
+every cycle.
+
+Simulation assertions
+~~~~~~~~~~~~~~~~~~~~~
+
+========================= ===================================== =====================================================
+Proof                     Property                              Concurrent assertion in the unit
+========================= ===================================== =====================================================
+``ctdc_trig_prefix``      ``PrefixSequential_A``                ``PrefixSequential_A`` (``ctdc_trig_prefix``)
+``ctdc_trig_front``       ``StateA_A`` to ``FallC_A``           none for the whole comparator. ``PrefixSequential_A``
+                                                                in each level's prefix covers the scan, and
+                                                                ``RiseHigh_A``, ``FallLow_A``, ``CrossOnValid_A``
+                                                                and ``NoRestartCross_A`` parts of it
+\                         ``Source_A``, ``LevelSelect_A``,      none
+                          ``WordSelect_A``
+``ctdc_trig_accept``      ``HoldoffSpacing_A``                  ``HoldoffSpacing_A``
+\                         ``WinnerFirst_A``, ``WinnerFlag_A``,  ``WinnerFirst_A``, ``OneTrigger_A``,
+                          ``WinnerOpenWord_A``                  ``RealEligible_A``
+\                         ``ForcedAlone_A``,                    ``ForcedAlone_A``, ``ForcedWholeWord_A``
+                          ``ForcedWholeWord_A``,
+                          ``ForcedLaneZero_A``
+\                         ``SingleOnce_A``                      ``SingleOnce_A``
+``ctdc_trig_latency``     ``WinnerOfWord_A``, ``WinnerCycle_A`` ``Latency_A`` (front), ``ValidProgress_A``,
+                                                                ``WinnerOnTake_A`` (valid only, not the cycle)
+\                         ``RecordPerWinner_A``                 ``FixedLatency_A``
+\                         ``RecordFields_A``, ``ForcedTs_A``    ``ForcedFlag_A``, ``ForcedTs_A``
+\                         ``RealTsCycle_A``                     none
+``ctdc_trig_ts``          ``WinnerSpacing_A``                   ``NextWordBlocked_A`` (the word after a trigger)
+\                         ``TsInSample_A``                      ``PhaseRange_A`` (phase bound only)
+\                         ``TsIncrease_A``                      none
+========================= ===================================== =====================================================
+
+The regression runs unit testbenches of the prefix, serial, interpolation and
+register units only, so the assertions of ``ctdc_trig_front`` and
+``ctdc_trig_accept`` run in no simulation yet. The twins that are missing
+would be a checker that runs the sequential comparator on the front's input
+register, one that follows the cycle of each word to its winner and record,
+and one that compares each record's timestamp with the one before it.
+
+Reading the reciprocal table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Yosys turns the 255-way case statement of the reciprocal table into a ROM.
+In the induction step a ROM's contents are free state, so a proof that reads
+the table finds counterexamples with any value for R[d]. A harness that needs
+the table must run ``memory_map`` after ``prep``, which turns the ROM into
+constant logic, as the timestamp proof does. The latency proof does not depend
+on R[d] and leaves it as a ROM.
+
+Not proved
+~~~~~~~~~~
+
+* Serial history and match flags against a shift register fed one clock lane
+  at a time. A harness that compares the unit's history, bit count and match
+  flags with a 64-bit shift over the 32 lanes, with the settings copy and
+  ``need_q`` tied to the mask, did not finish in 200 to 240 s with yices at
+  depth 4, with and without support that ties the slot register to the
+  sequential compaction of the clock lanes, nor in 280 s with abc pdr. At
+  depth 4 even the base case did not finish in 200 s. Split at the slot
+  register (the compaction checked on the front's lanes, the shift run over
+  the unit's slots), it did not finish in 150 s at depth 3 either. The unit
+  testbench (``unit_trig_serial``) compares the flags with such a model in
+  simulation.
+* The front and the latency at NumCh = 4. Only the source selects depend on
+  NumCh.
+
+Results
+~~~~~~~
+
+We ran ``scripts/formal.sh`` once with the trigger engine proofs in place,
+on the shared machine under a load average of about 8. All 19 proofs and both
+equivalence checks passed in 354 s. The trigger engine lines were:
+
+========================= ====== =====
+Proof                     Status Time
+========================= ====== =====
+``ctdc_trig_accept``      PASS   6 s
+``ctdc_trig_front``       PASS   19 s
+``ctdc_trig_latency``     PASS   6 s
+``ctdc_trig_prefix``      PASS   2 s
+``ctdc_trig_ts``          PASS   168 s
+========================= ====== =====
+
+The timestamp proof is the slow one and has the least margin against the
+300 s limit. On its own it took 225 s while two other proofs ran beside it.
+
+Each proof was also run once against a planted fault in a copy of its unit,
+outside the flow, and none of them passed. Lanes below ``remain`` blocked one
+lane short and single mode left armed after its trigger failed the accept
+proof, the restart rule of lane 0 removed failed the front proof, the prefix
+carry tied to 0 failed the prefix proof, and the winner cycle taken one
+stage early or the record valid taken one stage early failed the latency
+proof. The timestamp proof was not run against a planted fault.
