@@ -238,7 +238,6 @@ module ctdc_trig_ts_formal
 
   // INDUCTION SUPPORT
   // Stages 5 to 7 hold the timestamp in parts, put together here.
-  localparam int unsigned PartW = SampleW + RecipW / 2;
   localparam int unsigned HalfW = CycW / 2;
 
   localparam int unsigned ProductW = SampleW + RecipW;
