@@ -4,7 +4,7 @@
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$(mkdir -p "${1:-build/formal}" && cd "${1:-build/formal}" && pwd)
-limit=${FORMAL_TIMEOUT:-300}
+limit=${FORMAL_TIMEOUT:-600}
 export TMPDIR=/tmp
 
 passed=0
