@@ -614,8 +614,8 @@ Proof                     Status Time
 ``ctdc_trig_ts``          PASS   168 s
 ========================= ====== =====
 
-The timestamp proof is the slow one and has the least margin against the
-300 s limit. On its own it took 225 s while two other proofs ran beside it.
+The timestamp proof is the slow one. It took 225 s while two other proofs ran
+beside it, so the time limit of ``scripts/formal.sh`` is 600 s.
 
 Each proof was also run once against a planted fault in a copy of its unit,
 outside the flow, and none of them passed. Lanes below ``remain`` blocked one
