@@ -1,20 +1,24 @@
-// APB4 master model with a wait-state limit.
-module ctdc_apb_bfm
-  import ctdc_pkg::*;
-  import ctdc_ref_pkg::*;
-(
-    input  logic                    clk_i,
-    input  longint                  cycle_i,    // cycle ending at this edge
-    output logic                    psel_o,
-    output logic                    penable_o,
-    output logic                    pwrite_o,
-    output logic   [  ApbAddrW-1:0] paddr_o,
-    output logic   [  ApbDataW-1:0] pwdata_o,
-    output logic   [ApbDataW/8-1:0] pstrb_o,
-    output logic   [           2:0] pprot_o,
-    input  logic   [  ApbDataW-1:0] prdata_i,
-    input  logic                    pready_i,
-    input  logic                    pslverr_i
+// APB4 master model with a wait-state check.
+module ctdc_apb_bfm #(
+    parameter int unsigned AddrW = 12,
+    parameter int unsigned DataW = 32,
+    // Default long-wait ranges: LUT_DATA and EDGE_KLO to EDGE_STEP of Crescent-TDC
+    parameter int unsigned LongRanges = 2,
+    parameter logic [LongRanges-1:0][AddrW-1:0] LongFirst = {12'h0D0, 12'h0C8},
+    parameter logic [LongRanges-1:0][AddrW-1:0] LongLast = {12'h0E0, 12'h0C8}
+) (
+    input  logic                 clk_i,
+    input  longint               cycle_i,    // cycle ending at this edge
+    output logic                 psel_o,
+    output logic                 penable_o,
+    output logic                 pwrite_o,
+    output logic   [  AddrW-1:0] paddr_o,
+    output logic   [  DataW-1:0] pwdata_o,
+    output logic   [DataW/8-1:0] pstrb_o,
+    output logic   [        2:0] pprot_o,
+    input  logic   [  DataW-1:0] prdata_i,
+    input  logic                 pready_i,
+    input  logic                 pslverr_i
 );
 
   timeunit 1fs; timeprecision 1fs;
@@ -42,23 +46,63 @@ module ctdc_apb_bfm
     $display("ERROR %m cycle %0d: %s", cycle_i, msg);
   endfunction
 
-  // LUT_DATA and EDGE_KLO to EDGE_STEP wait for the window. Every other transfer has exactly
-  // one wait state.
-  function automatic bit window_addr(logic [ApbAddrW-1:0] addr);
-    logic [ApbAddrW-1:0] word;
-    word = {addr[ApbAddrW-1:2], 2'b00};
-    return word == RegLutData || (word >= RegEdgeKLo && word <= RegEdgeStep);
+  // WAIT-STATE RULES
+  // A transfer to a word inside a listed range is answered after min_waits to max_waits wait
+  // states. Every other transfer, and every transfer ending with PSLVERR, has exactly one.
+  typedef struct {
+    logic [AddrW-1:0] first;
+    logic [AddrW-1:0] last;
+    int unsigned      min_waits;
+    int unsigned      max_waits;
+  } wait_rule_t;
+
+  wait_rule_t wait_rules[$];
+
+  function automatic void clear_wait_rules();
+    wait_rules.delete();
   endfunction
 
-  function automatic void timing(logic [ApbAddrW-1:0] addr, int unsigned waits, bit err);
+  function automatic void add_wait_rule(logic [AddrW-1:0] first, logic [AddrW-1:0] last,
+                                        int unsigned min_waits, int unsigned max_waits);
+    wait_rule_t rule;
+    rule.first = first;
+    rule.last = last;
+    rule.min_waits = min_waits;
+    rule.max_waits = max_waits;
+    wait_rules.push_back(rule);
+  endfunction
+
+  initial begin
+    for (int unsigned range = 0; range < LongRanges; range++) begin
+      add_wait_rule(LongFirst[range], LongLast[range], 2, max_wait);
+    end
+  end
+
+  function automatic void timing(logic [AddrW-1:0] addr, int unsigned waits, bit err);
+    logic [AddrW-1:0] word;
+    int unsigned      min_waits;
+    int unsigned      max_waits;
     if (!timing_check) return;
-    if (!window_addr(addr) || err) begin
-      if (waits != 1) begin
-        fail($sformatf("0x%03h answered after %0d wait states, expected 1", addr, waits));
+    word = {addr[AddrW-1:2], 2'b00};
+    min_waits = 1;
+    max_waits = 1;
+    if (!err) begin
+      foreach (wait_rules[index]) begin
+        if (word >= wait_rules[index].first && word <= wait_rules[index].last) begin
+          min_waits = wait_rules[index].min_waits;
+          max_waits = wait_rules[index].max_waits;
+          break;
+        end
       end
-    end else if (waits < 2) begin
-      fail($sformatf(
-           "window access 0x%03h answered after %0d wait states, expected 2 or more", addr, waits));
+    end
+    if (waits < min_waits || waits > max_waits) begin
+      if (min_waits == max_waits) begin
+        fail($sformatf("0x%03h answered after %0d wait states, expected %0d", addr, waits,
+                       min_waits));
+      end else begin
+        fail($sformatf("0x%03h answered after %0d wait states, expected %0d to %0d", addr, waits,
+                       min_waits, max_waits));
+      end
     end
   endfunction
 
@@ -85,21 +129,21 @@ module ctdc_apb_bfm
   // A transfer is a setup phase and an access phase held until PREADY. A test of a transfer that
   // meets a reset calls the two phases itself, since the master is not reset and the wait-state
   // check does not apply there.
-  task automatic setup_start(input bit is_write, input logic [ApbAddrW-1:0] addr,
-                             input logic [ApbDataW-1:0] wdata, input logic [ApbDataW/8-1:0] strb);
+  task automatic setup_start(input bit is_write, input logic [AddrW-1:0] addr,
+                             input logic [DataW-1:0] wdata, input logic [DataW/8-1:0] strb);
     active = 1'b1;
     @(negedge clk_i);
     psel_o = 1'b1;
     penable_o = 1'b0;
     pwrite_o = is_write;
     paddr_o = addr;
-    pwdata_o = is_write ? wdata : ApbDataW'($urandom);
+    pwdata_o = is_write ? wdata : DataW'($urandom);
     pstrb_o = is_write ? strb : '0;
     pprot_o = 3'($urandom);
     last_setup_cycle = cycle_i;
   endtask
 
-  task automatic access_hold(output logic [ApbDataW-1:0] rdata, output bit err);
+  task automatic access_hold(output logic [DataW-1:0] rdata, output bit err);
     int unsigned waits;
     @(negedge clk_i);
     penable_o = 1'b1;
@@ -118,25 +162,25 @@ module ctdc_apb_bfm
     last_ready_cycle = cycle_i;
     rdata = prdata_i;
     err = (pslverr_i === 1'b1);
-    if ($isunknown({pslverr_i, pwrite_o ? 32'h0 : prdata_i})) begin
+    if ($isunknown({pslverr_i, pwrite_o ? DataW'(0) : prdata_i})) begin
       fail($sformatf("unknown response at 0x%03h", paddr_o));
     end
     transfers++;
     active = 1'b0;
   endtask
 
-  task automatic xfer(input bit is_write, input logic [ApbAddrW-1:0] addr,
-                      input logic [ApbDataW-1:0] wdata, input logic [ApbDataW/8-1:0] strb,
-                      output logic [ApbDataW-1:0] rdata, output bit err);
+  task automatic xfer(input bit is_write, input logic [AddrW-1:0] addr,
+                      input logic [DataW-1:0] wdata, input logic [DataW/8-1:0] strb,
+                      output logic [DataW-1:0] rdata, output bit err);
     setup_start(is_write, addr, wdata, strb);
     access_hold(rdata, err);
     timing(addr, last_waits, err);
   endtask
 
-  task automatic write(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data,
-                       input logic [ApbDataW/8-1:0] strb = '1, input bit expect_err = 1'b0);
-    logic [ApbDataW-1:0] rdata;
-    bit                  err;
+  task automatic write(input logic [AddrW-1:0] addr, input logic [DataW-1:0] data,
+                       input logic [DataW/8-1:0] strb = '1, input bit expect_err = 1'b0);
+    logic [DataW-1:0] rdata;
+    bit               err;
     xfer(1'b1, addr, data, strb, rdata, err);
     if (err != expect_err) begin
       fail($sformatf("write 0x%03h = 0x%08h: PSLVERR %0d, expected %0d", addr, data, err, expect_err
@@ -144,7 +188,7 @@ module ctdc_apb_bfm
     end
   endtask
 
-  task automatic read(input logic [ApbAddrW-1:0] addr, output logic [ApbDataW-1:0] data,
+  task automatic read(input logic [AddrW-1:0] addr, output logic [DataW-1:0] data,
                       input bit expect_err = 1'b0);
     bit err;
     xfer(1'b0, addr, '0, '0, data, err);
@@ -153,9 +197,9 @@ module ctdc_apb_bfm
     end
   endtask
 
-  task automatic read_check(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] expected,
-                            input logic [ApbDataW-1:0] mask = '1);
-    logic [ApbDataW-1:0] data;
+  task automatic read_check(input logic [AddrW-1:0] addr, input logic [DataW-1:0] expected,
+                            input logic [DataW-1:0] mask = '1);
+    logic [DataW-1:0] data;
     read(addr, data);
     if ((data & mask) !== (expected & mask)) begin
       fail($sformatf(
