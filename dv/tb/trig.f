@@ -1,0 +1,8 @@
+--timescale 1fs/1fs
++incdir+dv/tb
++incdir+dv/tests
+dv/tb/ctdc_trig_ref_pkg.sv
+dv/tb/ctdc_trig_adc_bfm.sv
+dv/tb/ctdc_apb_bfm.sv
+dv/tb/ctdc_trig_scoreboard.sv
+dv/tb/tb_ctdc_trig.sv

@@ -1,0 +1,312 @@
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+// HELPERS
+task automatic expect_status(string what, int unsigned bit_index, bit value);
+  logic [31:0] data;
+  reg_read(AddrStatus, data);
+  if (data[bit_index] !== value) begin
+    tb_error($sformatf("%s: STATUS 0x%08h, bit %0d should be %0d", what, data, bit_index, value));
+  end
+endtask
+
+// A rising edge through the thresholds with its top held for the given samples.
+function automatic void edge_pulse(int ch, longint t, int unsigned top_samples);
+  u_adc.pulse(ch, t, samples_fs(top_samples), 240.0, samples_fs($urandom % 3));
+endfunction
+
+// Step up at lane k of the word with the given adc cycle, back down a few words later.
+function automatic void lane_pulse(int ch, longint unsigned adc_c, int lane, real low = 10.0,
+                                   real high = 240.0);
+  step_at(ch, u_adc.sample_time(adc_c, lane), high);
+  step_at(ch, u_adc.sample_time(adc_c + 3, 7), low);
+endfunction
+
+function automatic int unsigned count_forced(int from);
+  int unsigned count;
+  count = 0;
+  for (int i = from; i < u_sb.seen_log.size(); i++) if (u_sb.seen_log[i].rec.forced) count++;
+  return count;
+endfunction
+
+// SINGLE MODE, RE-ARMED
+task automatic single_test();
+  tb_set_t s;
+  longint  t;
+  s = default_set();
+  s.primary = $urandom % NumCh;
+  s.arming = ArmSingle;
+  start_engine(s);
+  for (int round = 0; round < 4; round++) begin
+    t = now_fs() + 3 * TRefFs;
+    for (int k = 0; k < 5; k++) begin
+      edge_pulse(s.primary, t, 40);
+      t = t + 4 * TRefFs;
+    end
+    run_until(t);
+    drain();
+    if (u_sb.seen_log.size() != round + 1) begin
+      tb_error($sformatf("round %0d: %0d records, single mode allows %0d", round,
+                         u_sb.seen_log.size(), round + 1));
+    end
+    expect_status("after the single trigger", BitSingleDone, 1'b1);
+    expect_status("after the single trigger", BitArmed, 1'b0);
+    command(1'b1, 1'b0);
+    expect_status("after ARM", BitSingleDone, 1'b0);
+    expect_status("after ARM", BitArmed, 1'b1);
+    // ARM while armed changes nothing
+    command(1'b1, 1'b0);
+  end
+  min_records = 4;
+endtask
+
+// AUTO TIMEOUT WITH NO SIGNAL
+// With HOLDOFF at 64 the word after a forced trigger is blocked and is not counted, so
+// successive forced records are AUTO_TIMEOUT + 2 cycles apart.
+task automatic auto_timeout_test();
+  tb_set_t     s;
+  int unsigned first;
+  longint      spacing;
+  for (int phase = 0; phase < 3; phase++) begin
+    s = default_set();
+    s.primary = $urandom % NumCh;
+    s.arming = ArmAuto;
+    s.auto_timeout = (phase == 0) ? 0 : (phase == 1) ? 1 : 20 + $urandom % 40;
+    start_engine(s);
+    first = u_sb.seen_log.size();
+    wait_records(first + 6, 2000);
+    for (int i = first + 1; i < u_sb.seen_log.size(); i++) begin
+      spacing = u_sb.seen_log[i].cycle - u_sb.seen_log[i-1].cycle;
+      if (!u_sb.seen_log[i].rec.forced || spacing != longint'(s.auto_timeout) + 2) begin
+        tb_error($sformatf("AUTO_TIMEOUT %0d: record %0d forced %0d, %0d cycles after the last",
+                           s.auto_timeout, i, u_sb.seen_log[i].rec.forced, spacing));
+      end
+      if (u_sb.seen_log[i].rec.ts[23:0] != 0) tb_error("forced timestamp with a fraction");
+    end
+  end
+  min_records = 18;
+endtask
+
+// AUTO TIMEOUT MEETING A REAL TRIGGER
+// The real edge is placed in the word in which the timer would force a trigger.
+task automatic auto_meet_test();
+  tb_set_t         s;
+  longint unsigned forced_cycle;
+  longint unsigned target;
+  int              lanes[4] = '{17, 0, 31, 5};
+  timed_rec_t      last;
+  s = default_set();
+  s.primary = $urandom % NumCh;
+  s.edge_slope = SlopeRise;
+  s.arming = ArmAuto;
+  s.auto_timeout = 40;
+  start_engine(s);
+  wait_records(1, 2000);
+  for (int round = 0; round < 4; round++) begin
+    last = u_sb.seen_log[u_sb.seen_log.size()-1];
+    if (!last.rec.forced) tb_error("auto_meet: expected a forced record before the edge");
+    forced_cycle = last.rec.ts[71:24];
+    target = forced_cycle + s.auto_timeout + 2;
+    lane_pulse(s.primary, target, lanes[round]);
+    wait_records(u_sb.seen_log.size() + 1, 200);
+    last = u_sb.seen_log[u_sb.seen_log.size()-1];
+    if (last.rec.forced || last.cycle != present_cycle(target) + 1 + LTrig) begin
+      tb_error($sformatf("auto_meet lane %0d: record forced %0d in cycle %0d, real edge wanted",
+                         lanes[round], last.rec.forced, last.cycle));
+    end
+    // The next forced record follows the holdoff of the real one
+    wait_records(u_sb.seen_log.size() + 1, 200);
+  end
+  min_records = 9;
+endtask
+
+// AUTO WITH HOLDOFF FAR ABOVE THE TIMEOUT
+// Edges come every 700 words, after each 625-word holdoff has ended, so no trigger is forced.
+task automatic auto_holdoff_test();
+  tb_set_t s;
+  longint  t;
+  int      edges;
+  s = default_set();
+  s.primary = $urandom % NumCh;
+  s.arming = ArmAuto;
+  s.holdoff = 20_000;
+  s.auto_timeout = 200;
+  start_engine(s);
+  edges = 10;
+  t = now_fs() + 100 * TRefFs;
+  for (int k = 0; k < edges; k++) begin
+    edge_pulse(s.primary, t, 200);
+    t = t + 700 * TRefFs;
+  end
+  run_until(t - 690 * TRefFs);
+  drain();
+  if (u_sb.seen_log.size() != edges || count_forced(0) != 0) begin
+    tb_error($sformatf("%0d records, %0d forced, expected %0d real ones", u_sb.seen_log.size(),
+                       count_forced(0), edges));
+  end
+
+  // With the edges gone the timer runs out after the holdoff
+  wait_records(edges + 1, 1200);
+  if (count_forced(0) != 1) tb_error("no forced record after the last edge");
+  min_records = 11;
+endtask
+
+// FORCE
+task automatic force_test();
+  tb_set_t         s;
+  int              seen;
+  longint unsigned target;
+  longint          t;
+  s = default_set();
+  s.primary = $urandom % NumCh;
+  start_engine(s);
+
+  // Alone
+  for (int k = 0; k < 3; k++) begin
+    seen = u_sb.seen_log.size();
+    command(1'b0, 1'b1);
+    wait_records(seen + 1, 40);
+    if (!u_sb.seen_log[seen].rec.forced || u_sb.seen_log[seen].rec.ts[23:0] != 0) begin
+      tb_error("FORCE alone: no forced record with a whole-cycle timestamp");
+    end
+    expect_status("after the forced trigger", BitForcePending, 1'b0);
+    wait_cycles($urandom % 7);
+  end
+
+  // Meeting a real trigger in one word, at lanes 0, 13 and 31
+  for (int k = 0; k < 3; k++) begin
+    seen = u_sb.seen_log.size();
+    target = next_adc_cycle() + 12;
+    lane_pulse(s.primary, target, (k == 0) ? 0 : (k == 1) ? 13 : 31);
+    at_cycle(present_cycle(target) + 4);
+    command(1'b0, 1'b1);
+    drain(60);
+    if (u_sb.seen_log.size() != seen + 1 || u_sb.seen_log[seen].rec.forced) begin
+      tb_error($sformatf("FORCE with a real trigger: %0d records, first forced %0d",
+                         u_sb.seen_log.size() - seen, u_sb.seen_log[seen].rec.forced));
+    end
+  end
+
+  // While disabled
+  enable(1'b0);
+  seen = u_sb.seen_log.size();
+  command(1'b0, 1'b1);
+  expect_status("FORCE while disabled", BitForcePending, 1'b0);
+  drain(40);
+  enable(1'b1);
+  drain(40);
+  if (u_sb.seen_log.size() != seen) tb_error("FORCE while disabled made a record");
+
+  // During a holdoff the force waits for the first eligible word
+  s.holdoff = 3200;
+  write_set(s);
+  apply();
+  seen = u_sb.seen_log.size();
+  t = now_fs() + 4 * TRefFs;
+  edge_pulse(s.primary, t, 100);
+  run_until(t + TRefFs);
+  wait_records(seen + 1, 40);
+  command(1'b0, 1'b1);
+  expect_status("FORCE in a holdoff", BitForcePending, 1'b1);
+  expect_status("FORCE in a holdoff", BitHoldoff, 1'b1);
+  wait_records(seen + 2, 200);
+  if (!u_sb.seen_log[seen+1].rec.forced) tb_error("FORCE in a holdoff: no forced record after it");
+  min_records = 8;
+endtask
+
+// FORCE IN SINGLE MODE
+task automatic force_single_test();
+  tb_set_t         s;
+  int              seen;
+  longint unsigned target;
+  longint          t;
+  s = default_set();
+  s.primary = $urandom % NumCh;
+  s.arming = ArmSingle;
+  start_engine(s);
+
+  // Before the single trigger: the forced trigger is the single trigger
+  command(1'b0, 1'b1);
+  wait_records(1, 40);
+  expect_status("forced single trigger", BitSingleDone, 1'b1);
+  t = now_fs() + 3 * TRefFs;
+  edge_pulse(s.primary, t, 40);
+  run_until(t + 2 * TRefFs);
+  drain();
+  if (u_sb.seen_log.size() != 1) tb_error("a trigger after the forced single trigger");
+
+  // After it: SINGLE_DONE clears the force, so ARM fires nothing
+  command(1'b0, 1'b1);
+  expect_status("FORCE after single done", BitForcePending, 1'b0);
+  command(1'b1, 1'b0);
+  drain(60);
+  if (u_sb.seen_log.size() != 1) tb_error("a FORCE written after single done fired at ARM");
+
+  // ARM and FORCE in one write both act
+  command(1'b0, 1'b0);
+  seen = u_sb.seen_log.size();
+  t = now_fs() + 3 * TRefFs;
+  edge_pulse(s.primary, t, 40);
+  run_until(t + 2 * TRefFs);
+  drain();
+  if (u_sb.seen_log.size() != seen + 1) tb_error("no single trigger after ARM");
+  seen = u_sb.seen_log.size();
+  command(1'b1, 1'b1);
+  wait_records(seen + 1, 40);
+  if (!u_sb.seen_log[seen].rec.forced) tb_error("ARM with FORCE: no forced record");
+
+  // FORCE beside a real trigger: the real one wins and the force does not fire at the next ARM
+  command(1'b1, 1'b0);
+  seen = u_sb.seen_log.size();
+  target = next_adc_cycle() + 12;
+  lane_pulse(s.primary, target, 9);
+  at_cycle(present_cycle(target) + 4);
+  command(1'b0, 1'b1);
+  drain(40);
+  command(1'b1, 1'b0);
+  drain(80);
+  if (u_sb.seen_log.size() != seen + 1 || u_sb.seen_log[seen].rec.forced) begin
+    tb_error("FORCE beside a real single trigger made another record");
+  end
+  min_records = 4;
+endtask
+
+// ENABLE IN MID-TRAFFIC
+task automatic enable_test();
+  tb_set_t s;
+  longint  t;
+  longint  stop;
+  s = default_set();
+  random_levels(s);
+  s.mode = ModeEdge;
+  s.edge_slope = SlopeEither;
+  s.arming = ($urandom % 2 == 0) ? ArmNormal : ArmAuto;
+  s.auto_timeout = 30;
+  start_engine(s);
+  t = now_fs() + 4 * TRefFs;
+  stop = level_walk(s.primary, t, 300, 12.0, real'(s.ta) - 4.0, 243.0, 10, 120, 3);
+  for (int k = 0; k < 24; k++) begin
+    wait_cycles(5 + $urandom % 60);
+    enable(k % 2 == 1);
+  end
+  run_until(stop);
+  min_records = 20;
+endtask
+
+// DISPATCH
+task automatic run_accept_test(input string name, inout bit found);
+  case (name)
+    "trig_single": single_test();
+    "trig_auto_timeout": auto_timeout_test();
+    "trig_auto_meet": auto_meet_test();
+    "trig_auto_holdoff": auto_holdoff_test();
+    "trig_force": force_test();
+    "trig_force_single": force_single_test();
+    "trig_enable": enable_test();
+    default: return;
+  endcase
+  found = 1'b1;
+endtask
+
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on WIDTHEXPAND */
