@@ -41,6 +41,7 @@ module ctdc_trig_scoreboard
   bit              irq_expect = 1'b0;
   bit              check_irq = 1'b1;
   int              trg_fd = 0;  // record dump for the NumPy check
+  bit              dump_model = 1'b0;  // dump the predicted records instead of the seen ones
   longint unsigned applies_logged = 0;
   longint unsigned mode_records[4];
   longint unsigned negative_records = 0;
@@ -48,6 +49,7 @@ module ctdc_trig_scoreboard
 
   initial begin
     model = new(NumCh);
+    dump_model = $test$plusargs("DUMP_MODEL");
     foreach (mode_records[m]) mode_records[m] = 0;
   end
 
@@ -89,6 +91,7 @@ module ctdc_trig_scoreboard
     if ($isunknown(seen)) fail($sformatf("trig_o unknown: %h", seen));
     if (model.expect_q.size() != 0 && model.expect_q[0].cycle == e) begin
       expected = model.expect_q.pop_front();
+      if (dump_model && trg_fd != 0) dump_record(e, expected.rec);
       if (seen.valid !== 1'b1) begin
         fail($sformatf("record missing: %s", rec_text(expected.rec)));
       end else if (seen !== expected.rec) begin
@@ -107,11 +110,13 @@ module ctdc_trig_scoreboard
     end
     if (seen.valid === 1'b1) begin
       seen_log.push_back('{cycle: e, rec: seen});
-      if (trg_fd != 0) begin
-        $fwrite(trg_fd, "rec %0d %0d %018h %0d %0d %0d %0d\n", e, seen.seq, seen.ts, seen.mode,
-                seen.negative, seen.forced, seen.width);
-      end
+      if (!dump_model && trg_fd != 0) dump_record(e, seen);
     end
+  endfunction
+
+  function automatic void dump_record(longint e, rec_t r);
+    $fwrite(trg_fd, "rec %0d %0d %018h %0d %0d %0d %0d\n", e, r.seq, r.ts, r.mode, r.negative,
+            r.forced, r.width);
   endfunction
 
   function automatic void check_apb(longint e);

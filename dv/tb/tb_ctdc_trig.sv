@@ -235,8 +235,16 @@ module tb_ctdc_trig
   longint          align_cycle = 0;  // testbench cycle that presents align_base
   longint unsigned align_base = 0;
 
-  // The word presented in the cycle after start() carries the base cycle.
+  bit              adc_running = 1'b0;
+
+  // The word presented in the cycle after start() carries the base cycle. The stream runs on
+  // through resets and is started once per run.
   task automatic adc_start(longint unsigned base, real level = 0.0);
+    if (adc_running) begin
+      tb_error("ADC stream started twice");
+      return;
+    end
+    adc_running = 1'b1;
     @(posedge clk);
     for (int ch = 0; ch < NumCh; ch++) u_adc.hold(ch, level);
     u_adc.start(base);

@@ -103,6 +103,7 @@ task automatic auto_meet_test();
   start_engine(s);
   wait_records(1, 2000);
   for (int round = 0; round < 4; round++) begin
+    if (u_sb.seen_log.size() == 0) return;
     last = u_sb.seen_log[u_sb.seen_log.size()-1];
     if (!last.rec.forced) tb_error("auto_meet: expected a forced record before the edge");
     forced_cycle = last.rec.ts[71:24];

@@ -95,30 +95,33 @@ task automatic lane0_test();
 endtask
 
 // 48-BIT CYCLE WRAP
-// The stream starts 24 words before the wrap of adc_cycle.
+// The stream starts 100 words before the wrap of adc_cycle.
 task automatic cycle_wrap_test();
   tb_set_t         s;
   longint unsigned c;
   longint unsigned zero;
   int              lane;
+  int              pre_lane;
   s = default_set();
   s.primary = $urandom % NumCh;
   s.ta = 100;
   s.ha = 10;
   start_engine(s, "", CycleMask - 100, 1'b0);
   zero = 0;
+  if (next_adc_cycle() > CycleMask - 30) tb_error("stream past the wrap before the first edge");
 
   // Just before the wrap
   c = CycleMask - 8;
-  lane = 3 + $urandom % 28;
-  step_at(s.primary, u_adc.sample_time(c, lane - 1), 95.0);
-  step_at(s.primary, u_adc.sample_time(c, lane), 140.0);
+  pre_lane = 3 + $urandom % 28;
+  step_at(s.primary, u_adc.sample_time(c, pre_lane - 1), 95.0);
+  step_at(s.primary, u_adc.sample_time(c, pre_lane), 140.0);
   step_at(s.primary, u_adc.sample_time(c + 3, 0), 10.0);
 
-  // Lane 0 of cycle 0 with a borrow: the timestamp wraps to the top of the range
-  step_at(s.primary, u_adc.sample_time(CycleMask, 31), 90.0);
-  step_at(s.primary, u_adc.sample_time(zero, 0), 120.0);
-  step_at(s.primary, u_adc.sample_time(3, 0), 10.0);
+  // A FORCE pending over the last two words before the wrap, which are a gap, is taken on the
+  // word of cycle 0 with the timestamp 0
+  u_adc.gap(CycleMask - 1, 2);
+  at_cycle(present_cycle(CycleMask) + 4);
+  command(1'b0, 1'b1);
 
   // After the wrap
   lane = 1 + $urandom % 31;
@@ -127,27 +130,10 @@ task automatic cycle_wrap_test();
   step_at(s.primary, u_adc.sample_time(12, 0), 10.0);
   run_until(u_adc.sample_time(16, 0));
   drain();
-  expect_record_ts("lane 0 at cycle 0", zero, spec_ts(zero, 0, 10, 30));
-  if (find_record(present_cycle(zero) + 1 + LTrig) >= 0 &&
-      u_sb.seen_log[find_record(present_cycle(zero) + 1 + LTrig)].rec.ts[71:48] != 24'hFF_FFFF) begin
-    tb_error("lane 0 at cycle 0 did not wrap to the top of the range");
-  end
-  expect_record_ts("after the wrap", 9, spec_ts(9, lane, 40, 140));
-
-  // A forced trigger on the word of cycle 0 is exactly 0
-  reset_engine_at_wrap(s);
-  min_records = 4;
-endtask
-
-// Restarts the stream just before the wrap and forces a trigger on the word of cycle 0.
-task automatic reset_engine_at_wrap(tb_set_t s);
-  longint unsigned zero;
-  zero = 0;
-  start_engine(s, "", CycleMask - 100, 1'b0);
-  at_cycle(present_cycle(zero) + 4);
-  command(1'b0, 1'b1);
-  drain(40);
+  expect_record_ts("before the wrap", c, spec_ts(c, pre_lane, 5, 45));
   expect_record_ts("FORCE on the word of cycle 0", zero, '0, 1'b1);
+  expect_record_ts("after the wrap", 9, spec_ts(9, lane, 40, 140));
+  min_records = 3;
 endtask
 
 // WIDTHS AT LO AND HI
@@ -274,7 +260,7 @@ task automatic serial_fast_test();
       for (int b = 0; b < 64; b++) bits[63-b] = s.pattern[b];
       if (frame == 1) bits[$urandom % 64] ^= 1'b1;
       u_adc.serial(s.clock, s.primary, t, bit_fs, bits, 64, 10.0, 245.0, 0);
-      t = t + 64 * bit_fs;
+      t = t + 65 * bit_fs;
     end
     run_until(t + 4 * TRefFs);
     drain();
@@ -348,6 +334,57 @@ task automatic apply_stages_test();
   min_records = 22;
 endtask
 
+// APPLY AND A GAP IN THE MIDDLE OF A PATTERN
+// A 12-bit pattern with both end bits set is sent once in a frame of zeros. In every second frame
+// a one-word gap or an APPLY mark falls inside the pattern's bits, and no match may follow.
+task automatic serial_restart_test();
+  tb_set_t         s;
+  logic [63:0]     bits;
+  longint          t;
+  longint          bit_fs;
+  longint          restart_fs;
+  longint unsigned restart_word;
+  int unsigned     place;
+  int              first;
+  int              expected_matches;
+  s = default_set();
+  s.primary = $urandom % NumCh;
+  s.clock = (s.primary + 1) % NumCh;
+  s.mode = ModePattern;
+  s.pattern = 64'({$urandom} & 32'h0000_07FE) | 64'h801;
+  s.mask = 64'hFFF;
+  start_engine(s);
+  first = u_sb.seen_log.size();
+  expected_matches = 0;
+  bit_fs = 8 * TRefFs / Lanes + 7;
+  for (int frame = 0; frame < 8; frame++) begin
+    place = 20 + $urandom % 20;
+    bits = '0;
+    for (int b = 0; b < 12; b++) bits[place+11-b] = s.pattern[b];
+    t = now_fs() + 6 * TRefFs;
+    u_adc.serial(s.clock, s.primary, t, bit_fs, bits, 64, 10.0, 245.0, SampleFs);
+    if (frame % 2 == 0) begin
+      expected_matches++;
+    end else begin
+      restart_fs = t + longint'(place + 3 + $urandom % 7) * bit_fs;
+      restart_word = (align_base + longint'(restart_fs / TRefFs)) & CycleMask;
+      if (frame % 4 == 1) begin
+        u_adc.gap(restart_word, 1);
+      end else begin
+        at_cycle(present_cycle(restart_word) - MarkCycles);
+        apply();
+      end
+    end
+    run_until(t + 64 * bit_fs + 2 * TRefFs);
+  end
+  drain();
+  if (u_sb.seen_log.size() - first != expected_matches) begin
+    tb_error($sformatf("%0d matches, expected %0d", u_sb.seen_log.size() - first,
+                       expected_matches));
+  end
+  min_records = 4;
+endtask
+
 // DISPATCH
 task automatic run_corner_test(input string name, inout bit found);
   case (name)
@@ -359,6 +396,7 @@ task automatic run_corner_test(input string name, inout bit found);
     "trig_serial_fast": serial_fast_test();
     "trig_holdoff_midword": holdoff_midword_test();
     "trig_apply_stages": apply_stages_test();
+    "trig_serial_restart": serial_restart_test();
     default: return;
   endcase
   found = 1'b1;

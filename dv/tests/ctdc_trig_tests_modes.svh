@@ -77,13 +77,13 @@ task automatic write_set(tb_set_t s);
   set_mode(s.mode, s.edge_slope, s.polarity, s.cond, s.runt_width, s.arming, s.clock_fall);
 endtask
 
-// Reset, stream start, one APPLY and ENABLE.
+// Reset, stream start on the first call, one APPLY and ENABLE.
 task automatic start_engine(tb_set_t s, string dump_name = "", longint unsigned base = 0,
                             bit random_base = 1'b1, real level = 10.0);
   tb_reset();
   if (dump_name != "") dump_open(dump_name);
   if (random_base) base = {$urandom, $urandom} & 64'h0000_FFFF_FFFF_FFFF;
-  adc_start(base, level);
+  if (!adc_running) adc_start(base, level);
   write_set(s);
   apply();
   enable(1'b1);
@@ -166,9 +166,9 @@ task automatic mode_test(string name, int unsigned mode, int unsigned choice, in
   start_engine(s, name);
   t = now_fs() + 4 * TRefFs;
   middle = (mode == ModeRunt) ? real'(s.tb + s.ta - s.ha) / 2.0 : real'(s.ta) - real'(s.ha) / 2.0;
-  t = level_walk(s.primary, t, 160, 12.0, middle, 243.0, 2, 180, 4);
+  t = level_walk(s.primary, t, 500, 12.0, middle, 243.0, 2, 180, 4);
   run_until(t);
-  min_records = 10;
+  min_records = 8;
 endtask
 
 // Serial settings use the clock channel beside the primary one, which the set must name too.

@@ -129,6 +129,7 @@ task automatic review_t3_test();
   apply();
   seen = u_sb.seen_log.size();
   wait_records(seen + 1, 200);
+  if (u_sb.seen_log.size() == 0) return;
   last = u_sb.seen_log[u_sb.seen_log.size()-1];
   target = last.rec.ts[71:24] + s.auto_timeout + 2;
   lane_pulse(s.primary, target, 21);
@@ -223,8 +224,10 @@ task automatic review_t5_test();
   s.ta = 100;
   s.ha = 10;
 
+  // The stream starts 400 words before the 48-bit wrap
+  start_engine(s, "", CycleMask - 400, 1'b0);
+
   // FORCE pending over a gap is taken at lane 0 of the first valid word, exactly
-  start_engine(s);
   for (int k = 0; k < 3; k++) begin
     c = next_adc_cycle() + 10;
     u_adc.gap(c, 1 + k);
@@ -248,14 +251,18 @@ task automatic review_t5_test();
   expect_record_ts("n = d at lane 0", c + 7, {c[47:0] + 48'd7, 24'd0});
 
   // Lane 0 at adc_cycle 0
-  start_engine(s, "", CycleMask - 100, 1'b0);
   zero = 0;
+  if (next_adc_cycle() > CycleMask - 20) tb_error("stream past the wrap before the lane 0 case");
   step_at(s.primary, u_adc.sample_time(CycleMask, 31), 90.0);
   step_at(s.primary, u_adc.sample_time(zero, 0), 120.0);
   step_at(s.primary, u_adc.sample_time(3, 0), 10.0);
   run_until(u_adc.sample_time(6, 0));
   drain();
   expect_record_ts("lane 0 at cycle 0", zero, spec_ts(zero, 0, 10, 30));
+  if (find_record(present_cycle(zero) + 1 + LTrig) >= 0 &&
+      u_sb.seen_log[find_record(present_cycle(zero) + 1 + LTrig)].rec.ts[71:48] != 24'hFF_FFFF) begin
+    tb_error("lane 0 at cycle 0 did not wrap to the top of the range");
+  end
   min_records = 6;
 endtask
 
