@@ -378,8 +378,10 @@ below.
   setup phase in cycle n show the accept unit's state after judging the word
   of cycle n, and HOLDOFF compares the holdoff end with lane 0 of the word
   judged in cycle n + 1.
-* IRQ_STATUS.SINGLE_DONE is set in the cycle after STATUS.SINGLE_DONE rises,
-  which is two cycles after the judging cycle of the single trigger.
+* IRQ_STATUS.SINGLE_DONE is set when STATUS.SINGLE_DONE rises from one cycle
+  to the next, and shows from two cycles after the judging cycle of the single
+  trigger. An ARM and a forced single trigger in one word leave STATUS.SINGLE_DONE
+  set throughout, so they do not set the interrupt.
 
 Tests
 ~~~~~

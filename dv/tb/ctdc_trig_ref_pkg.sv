@@ -17,6 +17,7 @@ package ctdc_trig_ref_pkg;
   localparam logic [31:0] SpecId = 32'h5447_0100;
   localparam int unsigned SpecSampleBits = 8;
   localparam int unsigned PhaseOne = 1 << 19;
+  localparam longint NoHoldoff = -(64'sd1 << 50);  // holdoff end before every sample
 
   // REGISTER MAP
   localparam logic [11:0] AddrId = 12'h000;
@@ -290,6 +291,7 @@ package ctdc_trig_ref_pkg;
     bit              single_done;
     bit              force_pending;
     longint          holdoff_end;  // first unblocked sample position
+    bit              single_done_seen;  // STATUS.SINGLE_DONE of the last cycle
     longint unsigned timer;
     logic [15:0]     seq;
     cmd_t            cmds[$];
@@ -363,8 +365,9 @@ package ctdc_trig_ref_pkg;
       enabled = 1'b0;
       armed = 1'b0;
       single_done = 1'b0;
+      single_done_seen = 1'b0;
       force_pending = 1'b0;
-      holdoff_end = 0;
+      holdoff_end = NoHoldoff;
       timer = 0;
       seq = '0;
       cmds.delete();
@@ -746,7 +749,6 @@ package ctdc_trig_ref_pkg;
       timer = 0;
       if (w.cfg.arming == ArmSingle) begin
         armed = 1'b0;
-        if (!single_done) single_edges.push_back(e + 1);
         single_done = 1'b1;
       end
       entry.cycle = w.input_cycle + LTrig;
@@ -780,7 +782,7 @@ package ctdc_trig_ref_pkg;
 
       // APPLY ends the holdoff and restarts the timer at its marked word
       if (w.mark) begin
-        holdoff_end = 0;
+        holdoff_end = NoHoldoff;
         timer = 0;
         if (w.cfg.arming != ArmSingle) begin
           if (enabled) armed = 1'b1;
@@ -802,7 +804,7 @@ package ctdc_trig_ref_pkg;
             end else if (!cmd.value && enabled) begin
               enabled = 1'b0;
               armed = 1'b0;
-              holdoff_end = 0;
+              holdoff_end = NoHoldoff;
               single_done = 1'b0;
               force_pending = 1'b0;
               timer = 0;
@@ -839,6 +841,11 @@ package ctdc_trig_ref_pkg;
       end else if (w.cfg.arming == ArmAuto && enabled && armed && base >= holdoff_end) begin
         timer = sat_count(timer);
       end
+
+      // IRQ_STATUS.SINGLE_DONE follows a rise of STATUS.SINGLE_DONE from one cycle to the next,
+      // so an ARM and a single trigger in one word do not set it.
+      if (single_done && !single_done_seen) single_edges.push_back(e + 1);
+      single_done_seen = single_done;
     endfunction
 
     // ONE EDGE

@@ -46,6 +46,7 @@ module ctdc_trig_scoreboard
   longint unsigned mode_records[4];
   longint unsigned negative_records = 0;
   timed_rec_t      seen_log[$];  // every record seen, for tests
+  bit              first_edge = 1'b1;
 
   initial begin
     model = new(NumCh);
@@ -165,8 +166,11 @@ module ctdc_trig_scoreboard
     chan_words_t words;
     longint      e;
     e = cycle_i;
+    // Flops start from random values and those behind the reset synchronizer see the reset
+    // level only at the first edge when the synchronized reset starts low, so that edge is not
+    // checked.
     if (!rst_ni || e < 0) begin
-      check_reset_outputs();
+      if (!first_edge) check_reset_outputs();
     end else begin
       check_records(e);
       check_apb(e);
@@ -193,6 +197,7 @@ module ctdc_trig_scoreboard
         model.apply_log.delete();
       end
     end
+    first_edge = 1'b0;
   end
 
   // END OF TEST

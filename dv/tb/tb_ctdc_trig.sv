@@ -126,6 +126,11 @@ module tb_ctdc_trig
   );
 
   // TEST SUPPORT
+  localparam longint unsigned CycleMask = (64'd1 << 48) - 1;
+  longint          align_cycle = 0;  // testbench cycle that presents align_base
+  longint unsigned align_base = 0;
+  longint unsigned start_base = 0;  // adc cycle of the first word of the stream
+  bit              adc_running = 1'b0;
   int unsigned seed;
   string       test_name;
   string       dump_dir;
@@ -149,6 +154,7 @@ module tb_ctdc_trig
 
   // Asserts reset away from the clock edges and returns at the edge that starts cycle 0.
   task automatic tb_reset(int cycles = 4);
+    apb_rules();
     @(negedge clk);
     #(TRefFs / 7);
     rst_ni = 1'b0;
@@ -156,6 +162,13 @@ module tb_ctdc_trig
     #(TRefFs / 5);
     rst_ni = 1'b1;
     do @(posedge clk); while (high_edges != 1);
+
+    // The stream runs on through the reset and the cycle count restarts, so the next word drawn
+    // is presented in cycle 0.
+    if (adc_running) begin
+      align_cycle = 0;
+      align_base  = next_adc_cycle();
+    end
   endtask
 
   // An accepted APPLY holds its access phase for eight wait states.
@@ -231,11 +244,6 @@ module tb_ctdc_trig
   endtask
 
   // ADC STREAM
-  localparam longint unsigned CycleMask = (64'd1 << 48) - 1;
-  longint          align_cycle = 0;  // testbench cycle that presents align_base
-  longint unsigned align_base = 0;
-
-  bit              adc_running = 1'b0;
 
   // The word presented in the cycle after start() carries the base cycle. The stream runs on
   // through resets and is started once per run.
@@ -251,20 +259,18 @@ module tb_ctdc_trig
     @(negedge clk);
     align_cycle = cyc;
     align_base  = base & CycleMask;
+    start_base  = align_base;
     if (u_sb.trg_fd != 0) $fwrite(u_sb.trg_fd, "align %0d %012h\n", cyc, align_base);
   endtask
 
+  // Testbench cycle in which the word of an adc cycle is presented
   function automatic longint present_cycle(longint unsigned adc_cycle_value);
     return align_cycle + longint'((adc_cycle_value - align_base) & CycleMask);
   endfunction
 
-  function automatic longint unsigned adc_cycle_at(longint present);
-    return (align_base + longint'(present - align_cycle)) & CycleMask;
-  endfunction
-
   // Adc cycle of the next word to be presented
   function automatic longint unsigned next_adc_cycle();
-    return (align_base + longint'(u_adc.now_fs() / TRefFs)) & CycleMask;
+    return (start_base + longint'(u_adc.now_fs() / TRefFs)) & CycleMask;
   endfunction
 
   // Sets a channel to v from the sample at time t on, leaving the sample before it as it was.
@@ -314,15 +320,18 @@ module tb_ctdc_trig
     numpy_check = 1'b1;
   endfunction
 
-  task automatic dump_check();
-    string script;
-    int    status;
+  function automatic void dump_close();
     if (u_sb.trg_fd != 0) begin
       $fwrite(u_sb.trg_fd, "end %0d\n", cyc);
       $fclose(u_sb.trg_fd);
       u_sb.trg_fd = 0;
     end
     u_adc.dump_close();
+  endfunction
+
+  task automatic dump_check();
+    string script;
+    int    status;
     if (!$value$plusargs("CHECK_SCRIPT=%s", script)) script = "dv/scripts/ctdc_trig_check.py";
     status = $system({"python3 ", script, " ", dump_stem});
     if (status != 0) tb_error($sformatf("%s %s failed or could not run (%0d)", script, dump_stem,
@@ -377,7 +386,13 @@ module tb_ctdc_trig
     end
   endfunction
 
+  // ENABLE is cleared first, so that every record predicted by then has left after the drain.
   task automatic finish_test();
+    if (numpy_check) begin
+      drain();
+      dump_close();
+    end
+    if (rst_ni && cyc >= 0) enable(1'b0);
     drain();
     if (numpy_check) dump_check();
     tb_finish();

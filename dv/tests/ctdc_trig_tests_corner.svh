@@ -14,8 +14,9 @@ function automatic logic [71:0] spec_ts(longint unsigned c, int lane, int n, int
   return ts - 72'(524288 - phase);
 endfunction
 
+// Latest record seen in a cycle. Cycle numbers start again after every reset.
 function automatic int find_record(longint cycle);
-  foreach (u_sb.seen_log[i]) if (u_sb.seen_log[i].cycle == cycle) return i;
+  for (int i = u_sb.seen_log.size() - 1; i >= 0; i--) if (u_sb.seen_log[i].cycle == cycle) return i;
   return -1;
 endfunction
 
@@ -326,9 +327,9 @@ task automatic apply_stages_test();
     index = find_record(input_cycle + LTrig);
     if (index < 0) begin
       tb_error($sformatf("APPLY at offset %0d: no record", k));
-    end else if (u_sb.seen_log[index].rec.ts[23:19] != expected_lane) begin
-      tb_error($sformatf("APPLY at offset %0d: lane %0d, expected %0d for T = %0d", k,
-                         u_sb.seen_log[index].rec.ts[23:19], expected_lane, expected_t));
+    end else if (((u_sb.seen_log[index].rec.ts[23:0] + 24'h7_FFFF) >> 19) != expected_lane) begin
+      tb_error($sformatf("APPLY at offset %0d: fraction 0x%06h, expected lane %0d for T = %0d", k,
+                         u_sb.seen_log[index].rec.ts[23:0], expected_lane, expected_t));
     end
   end
   min_records = 22;

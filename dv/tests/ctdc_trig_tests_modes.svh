@@ -166,7 +166,7 @@ task automatic mode_test(string name, int unsigned mode, int unsigned choice, in
   start_engine(s, name);
   t = now_fs() + 4 * TRefFs;
   middle = (mode == ModeRunt) ? real'(s.tb + s.ta - s.ha) / 2.0 : real'(s.ta) - real'(s.ha) / 2.0;
-  t = level_walk(s.primary, t, 500, 12.0, middle, 243.0, 2, 180, 4);
+  t = level_walk(s.primary, t, (mode == ModeRunt) ? 1000 : 500, 12.0, middle, 243.0, 2, 180, 4);
   run_until(t);
   min_records = 8;
 endtask
