@@ -371,8 +371,11 @@ below.
 
 * Setting CTRL.ENABLE is a change from 0 to 1. Writing 1 while it is set
   changes nothing.
-* A FORCE written while SINGLE_DONE is set is cleared at once, so it does not
-  fire at the next ARM. ARM and FORCE in one write arm first.
+* "SINGLE_DONE set clear a pending force" is read as the rise of SINGLE_DONE,
+  as "ENABLE cleared" is the fall of ENABLE (the specification states FORCE
+  while disabled separately). A FORCE written while SINGLE_DONE is set stays
+  pending and is taken once ARM or an APPLY of normal or auto arming re-arms
+  the engine. ARM and FORCE in one write arm first.
 * ARM while disabled is ignored. No test issues it.
 * STATUS.HOLDOFF, ARMED, SINGLE_DONE and FORCE_PENDING in a read with its
   setup phase in cycle n show the accept unit's state after judging the word
@@ -391,100 +394,102 @@ Every test runs on both builds. The tests are tasks in
 counts records or checks a timestamp on its own, the expected value is worked
 out in the test from the stimulus and the specification, apart from the model.
 
-======================== ==================================================================
-Test                     Checks
-======================== ==================================================================
-``trig_edge_*``          edge mode with a rising, falling or either slope on a random walk
-                         through the hysteresis band, random levels and channels, NumPy
-                         check
-``trig_width_*``         pulse-width mode under each condition (below, above, inside,
-                         outside), each polarity among them, NumPy check
-``trig_runt_pos``,       runt mode of each polarity without the width condition, NumPy
-``_neg``, ``_either``    check
-``trig_runt_below``,     runt mode with the width condition, one test per condition, NumPy
-``_above``, ``_inside``, check
+========================== ==================================================================
+Test                       Checks
+========================== ==================================================================
+``trig_edge_*``            edge mode with a rising, falling or either slope on a random walk
+                           through the hysteresis band, random levels and channels, NumPy
+                           check
+``trig_width_*``           pulse-width mode under each condition (below, above, inside,
+                           outside), each polarity among them, NumPy check
+``trig_runt_pos``,         runt mode of each polarity without the width condition, NumPy
+``_neg``, ``_either``      check
+``trig_runt_below``,       runt mode with the width condition, one test per condition, NumPy
+``_above``, ``_inside``,   check
 ``_outside``
-``trig_serial_rise``,    serial mode with the clock on rising or falling crossings, random
-``_fall``                frames holding a 12-bit pattern, NumPy check
-``trig_single``          single mode: one record per burst of five edges, SINGLE_DONE and
-                         ARMED, ARM re-arms, ARM while armed does nothing
-``trig_auto_timeout``    auto mode with no signal at AUTO_TIMEOUT 0, 1 and random, forced
-                         records exactly AUTO_TIMEOUT + 2 cycles apart at HOLDOFF 64
-``trig_auto_meet``       a real edge at lanes 17, 0, 31 and 5 of the word in which the
-                         timer forces a trigger: the real record wins
-``trig_auto_holdoff``    HOLDOFF 20,000 samples, AUTO_TIMEOUT 200 words and an edge every
-                         700 words: ten real records and no forced one, then one forced
-                         record after the last edge
-``trig_force``           FORCE alone (whole-cycle timestamp), FORCE meeting a real edge at
-                         lanes 0, 13 and 31, FORCE while disabled ignored, FORCE during a
-                         holdoff pending until its end
-``trig_force_single``    FORCE as the single trigger, FORCE after SINGLE_DONE cleared and
-                         not fired by ARM, ARM and FORCE in one write, FORCE beside a real
-                         single trigger not fired by the next ARM
-``trig_enable``          ENABLE toggled 24 times under traffic in normal or auto mode
-``trig_lane0``           lane 0 crossing with a borrow, n = d at lane 0, a sample on the
-                         threshold, a fall to T - H (no crossing) and one code below it
-                         (n = 0), timestamps computed in the test
-``trig_cycle_wrap``      crossings before and after the 48-bit wrap of ``adc_cycle``, lane
-                         0 at cycle 0 wrapping to the top of the 72-bit range, FORCE on the
-                         word of cycle 0 giving 0
-``trig_width_limits``    pulses of widths LO - 1, LO, LO + 1, HI - 1, HI, HI + 1, 1 and 2 HI
-                         under all four conditions, record count and widths
-``trig_width_saturate``  one pulse of 2^24 + 101 samples (about 524,300 cycles, run with
-                         ``+MAXCYC=600000``) with HI = 2^24 - 2: one record of width
-                         2^24 - 1
-``trig_fast_square``     a crossing on every sample (16 of each slope per word) in width
-                         and edge modes
-``trig_serial_fast``     a serial clock on every second sample (16 clock crossings per
-                         word) and a 64-bit pattern over 80 words, a frame with one bit
-                         flipped
-``trig_holdoff_midword`` crossings every three samples with HOLDOFF 10 (applied as 64) and
-                         random values up to 364, so holdoffs end inside words
-``trig_apply_stages``    APPLY set up at every offset from -6 to 15 cycles from a
-                         trigger's input cycle, switching T_A between 100 and 140: the
-                         record's lane follows the threshold of its own word
-``trig_serial_restart``  a one-word gap or an APPLY mark inside a 12-bit pattern: no match,
-                         and a match in every frame without one
-``trig_review_t1``       the T1 case: APPLY of T_A = 60 (and of width mode) 0 to 8 cycles
-                         after the input cycle of a crossing from 90 to 120 at T_A = 100,
-                         timestamp and mode of the old set
-``trig_review_t2``       the T2 cases: APPLY or a one-word gap while high in positive runt
-                         mode on a full swing and in glitch mode on 7,200-sample pulses
-                         falling 10 samples after the restart, only the real runts and
-                         glitches trigger
-``trig_review_t3``       the T3 cases: auto with HOLDOFF 100,000 samples and AUTO_TIMEOUT
-                         500 words (no forced record), the timeout meeting a real edge,
-                         FORCE beside a real single trigger and the next ARM
-``trig_review_t4``       the T4 case: full-swing steps at lanes 0 and 31 in both directions
-                         are no runts, real runts of both polarities between them all are
-``trig_review_t5``       the T5 cases: FORCE pending over gaps of 1 to 3 words gives
-                         exactly ``adc_cycle x 2^24`` of the next word, lane 0 with a
-                         borrow, n = d at lane 0, lane 0 at cycle 0
-``trig_regs``            ID and CONFIG from the register map, reset values, read-write
-                         registers with random strobes, read-only writes refused, write-only
-                         reads, APPLY with bit 0 or its strobe clear, unmapped addresses,
-                         STATUS writes
-``trig_apply_refuse``    every refusal rule with PSLVERR, CFG_ERR and its interrupt, W1C
-                         with strobes, the active set kept, and the accepted boundary of
-                         each rule
-``trig_apb_timing``      200 back-to-back transfers of every kind answered in cycle n + 2,
-                         APPLY in n + 9
-``trig_counters``        TRIG_COUNT, FORCED_COUNT and GAP_COUNT under traffic, clearing
-                         writes with all strobes low, a clearing write in the cycle of an
-                         increment
-``trig_last_ts``         snapshot reads before any LAST_TS0 read, LAST_TS0 set up two, one
-                         and zero cycles before a record's cycle, the other words read after
-                         the next record
-``trig_irq``             each interrupt source with its enable and ``irq_o``, W1C with
-                         strobes low, a W1C meeting a record's set
-``trig_reset_traffic``   eight resets with records in flight in auto mode, none after the
-                         reset, an access set up in cycle 0 after each
-``trig_apb_reset_meet``  transfers set up during reset and transfers in progress when
-                         ``rst_ni`` falls, answered in cycle 2 as if set up in cycle 0
-``trig_random``          24 phases of random settings (one in six inconsistent), noisy
-                         random waveforms or serial frames, gaps, FORCE, ARM, ENABLE,
-                         interrupt and counter writes and register reads
-======================== ==================================================================
+``trig_serial_rise``,      serial mode with the clock on rising or falling crossings, random
+``_fall``                  frames holding a 12-bit pattern, NumPy check
+``trig_single``            single mode: one record per burst of five edges, SINGLE_DONE and
+                           ARMED, ARM re-arms, ARM while armed does nothing
+``trig_auto_timeout``      auto mode with no signal at AUTO_TIMEOUT 0, 1 and random, forced
+                           records exactly AUTO_TIMEOUT + 2 cycles apart at HOLDOFF 64
+``trig_auto_meet``         a real edge at lanes 17, 0, 31 and 5 of the word in which the
+                           timer forces a trigger: the real record wins
+``trig_auto_holdoff``      HOLDOFF 20,000 samples, AUTO_TIMEOUT 200 words and an edge every
+                           700 words: ten real records and no forced one, then one forced
+                           record after the last edge
+``trig_force``             FORCE alone (whole-cycle timestamp), FORCE meeting a real edge at
+                           lanes 0, 13 and 31, FORCE while disabled ignored, FORCE during a
+                           holdoff pending until its end
+``trig_force_single``      FORCE as the single trigger, ARM and FORCE in one write, FORCE
+                           beside a real single trigger not fired by the next ARM
+``trig_force_after_done``  FORCE written while SINGLE_DONE is set: FORCE_PENDING, no record
+                           while disarmed, a forced record at the next ARM
+``trig_enable``            ENABLE toggled 24 times under traffic in normal or auto mode
+``trig_lane0``             lane 0 crossing with a borrow, n = d at lane 0, a sample on the
+                           threshold, a fall to T - H (no crossing) and one code below it
+                           (n = 0), timestamps computed in the test
+``trig_cycle_wrap``        crossings before and after the 48-bit wrap of ``adc_cycle``, and a
+                           FORCE pending over a gap at the last two cycles before the wrap,
+                           taken on the word of cycle 0 with the timestamp 0
+``trig_width_limits``      pulses of widths LO - 1, LO, LO + 1, HI - 1, HI, HI + 1, 1 and 2 HI
+                           under all four conditions, record count and widths
+``trig_width_saturate``    one pulse of 2^24 + 101 samples (about 524,300 cycles, run with
+                           ``+MAXCYC=600000``) with HI = 2^24 - 2: one record of width
+                           2^24 - 1
+``trig_fast_square``       a crossing on every sample (16 of each slope per word) in width
+                           and edge modes
+``trig_serial_fast``       a serial clock on every second sample (16 clock crossings per
+                           word) and a 64-bit pattern over 80 words, a frame with one bit
+                           flipped
+``trig_holdoff_midword``   crossings every three samples with HOLDOFF 10 (applied as 64) and
+                           random values up to 364, so holdoffs end inside words
+``trig_apply_stages``      APPLY set up at every offset from -6 to 15 cycles from a
+                           trigger's input cycle, switching T_A between 100 and 140: the
+                           record's lane follows the threshold of its own word
+``trig_serial_restart``    a one-word gap or an APPLY mark inside a 12-bit pattern: no match,
+                           and a match in every frame without one
+``trig_review_t1``         the T1 case: APPLY of T_A = 60 (and of width mode) 0 to 8 cycles
+                           after the input cycle of a crossing from 90 to 120 at T_A = 100,
+                           timestamp and mode of the old set
+``trig_review_t2``         the T2 cases: APPLY or a one-word gap while high in positive runt
+                           mode on a full swing and in glitch mode on 7,200-sample pulses
+                           falling 10 samples after the restart, only the real runts and
+                           glitches trigger
+``trig_review_t3``         the T3 cases: auto with HOLDOFF 100,000 samples and AUTO_TIMEOUT
+                           500 words (no forced record), the timeout meeting a real edge,
+                           FORCE beside a real single trigger and the next ARM
+``trig_review_t4``         the T4 case: full-swing steps at lanes 0 and 31 in both directions
+                           are no runts, real runts of both polarities between them all are
+``trig_review_t5``         the T5 cases: FORCE pending over gaps of 1 to 3 words gives
+                           exactly ``adc_cycle x 2^24`` of the next word, lane 0 with a
+                           borrow, n = d at lane 0, lane 0 at cycle 0 wrapping to the top
+                           of the 72-bit range
+``trig_regs``              ID and CONFIG from the register map, reset values, read-write
+                           registers with random strobes, read-only writes refused, write-only
+                           reads, APPLY with bit 0 or its strobe clear, unmapped addresses,
+                           STATUS writes
+``trig_apply_refuse``      every refusal rule with PSLVERR, CFG_ERR and its interrupt, W1C
+                           with strobes, the active set kept, and the accepted boundary of
+                           each rule
+``trig_apb_timing``        200 back-to-back transfers of every kind answered in cycle n + 2,
+                           APPLY in n + 9
+``trig_counters``          TRIG_COUNT, FORCED_COUNT and GAP_COUNT under traffic, clearing
+                           writes with all strobes low, a clearing write in the cycle of an
+                           increment
+``trig_last_ts``           snapshot reads before any LAST_TS0 read, LAST_TS0 set up two, one
+                           and zero cycles before a record's cycle, the other words read after
+                           the next record
+``trig_irq``               each interrupt source with its enable and ``irq_o``, W1C with
+                           strobes low, a W1C meeting a record's set
+``trig_reset_traffic``     eight resets with records in flight in auto mode, none after the
+                           reset, an access set up in cycle 0 after each
+``trig_apb_reset_meet``    transfers set up during reset and transfers in progress when
+                           ``rst_ni`` falls, answered in cycle 2 as if set up in cycle 0
+``trig_random``            24 phases of random settings (one in six inconsistent), noisy
+                           random waveforms or serial frames, gaps, FORCE, ARM, ENABLE,
+                           interrupt and counter writes and register reads
+========================== ==================================================================
 
 The saturated width needs 2^24 samples, so ``trig_width_saturate`` is the one
 long run of the list. The counters are not run to saturation, which would take

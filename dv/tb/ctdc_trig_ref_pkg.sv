@@ -819,7 +819,6 @@ package ctdc_trig_ref_pkg;
           default: if (enabled) force_pending = 1'b1;
         endcase
       end
-      if (single_done) force_pending = 1'b0;
 
       // Eligibility and the first eligible real reference sample
       base = w.input_cycle * Lanes;

@@ -236,15 +236,8 @@ task automatic force_single_test();
   drain();
   if (u_sb.seen_log.size() != 1) tb_error("a trigger after the forced single trigger");
 
-  // After it: SINGLE_DONE clears the force, so ARM fires nothing
-  command(1'b0, 1'b1);
-  expect_status("FORCE after single done", BitForcePending, 1'b0);
-  command(1'b1, 1'b0);
-  drain(60);
-  if (u_sb.seen_log.size() != 1) tb_error("a FORCE written after single done fired at ARM");
-
   // ARM and FORCE in one write both act
-  command(1'b0, 1'b0);
+  command(1'b1, 1'b0);
   seen = u_sb.seen_log.size();
   t = now_fs() + 3 * TRefFs;
   edge_pulse(s.primary, t, 40);
@@ -270,6 +263,39 @@ task automatic force_single_test();
     tb_error("FORCE beside a real single trigger made another record");
   end
   min_records = 4;
+endtask
+
+// FORCE WRITTEN WHILE SINGLE_DONE IS SET
+// Only the rise of SINGLE_DONE clears a pending force, so a FORCE written while it is set stays
+// pending, makes no record while the engine is disarmed and is taken once ARM re-arms it.
+task automatic force_after_done_test();
+  tb_set_t s;
+  longint  t;
+  int      seen;
+  s = default_set();
+  s.primary = $urandom % NumCh;
+  s.arming = ArmSingle;
+  start_engine(s);
+  for (int round = 0; round < 3; round++) begin
+    seen = u_sb.seen_log.size();
+    t = now_fs() + 3 * TRefFs;
+    edge_pulse(s.primary, t, 40);
+    run_until(t + 2 * TRefFs);
+    drain();
+    expect_status("single trigger", BitSingleDone, 1'b1);
+    command(1'b0, 1'b1);
+    expect_status("FORCE after single done", BitForcePending, 1'b1);
+    drain(60);
+    if (u_sb.seen_log.size() != seen + 1) tb_error("a record while single done");
+    command(1'b1, 1'b0);
+    drain(40);
+    if (u_sb.seen_log.size() != seen + 2 || !u_sb.seen_log[seen+1].rec.forced) begin
+      tb_error("the FORCE written after single done was not taken at ARM");
+    end
+    expect_status("after the forced single trigger", BitForcePending, 1'b0);
+    command(1'b1, 1'b0);
+  end
+  min_records = 6;
 endtask
 
 // ENABLE IN MID-TRAFFIC
@@ -303,6 +329,7 @@ task automatic run_accept_test(input string name, inout bit found);
     "trig_auto_holdoff": auto_holdoff_test();
     "trig_force": force_test();
     "trig_force_single": force_single_test();
+    "trig_force_after_done": force_after_done_test();
     "trig_enable": enable_test();
     default: return;
   endcase
