@@ -486,7 +486,7 @@ Test                       Checks
                            reset, an access set up in cycle 0 after each
 ``trig_apb_reset_meet``    transfers set up during reset and transfers in progress when
                            ``rst_ni`` falls, answered in cycle 2 as if set up in cycle 0
-``trig_random``            24 phases of random settings (one in six inconsistent), noisy
+``trig_random``            40 phases of random settings (one in six inconsistent), noisy
                            random waveforms or serial frames, gaps, FORCE, ARM, ENABLE,
                            interrupt and counter writes and register reads
 ========================== ==================================================================

@@ -62,7 +62,7 @@ task automatic random_test();
   bit          ok;
   logic [31:0] data;
   real         middle;
-  if (!$value$plusargs("PHASES=%d", phases)) phases = 24;
+  if (!$value$plusargs("PHASES=%d", phases)) phases = 40;
   tb_reset();
   adc_start({$urandom, $urandom} & CycleMask, 10.0);
   walk_end = 0;
