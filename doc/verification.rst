@@ -501,3 +501,14 @@ Run list
 ``dv/tests/trig_regress.list`` holds every test on both builds with a fixed
 seed, and ``scripts/regress.sh`` builds the trigger engine testbench for lines
 named ``trig_*``.
+
+Results
+~~~~~~~
+
+Every line of ``dv/tests/trig_regress.list`` passes on both builds, 47 tests
+each. A run checks from one record (``trig_width_saturate``) to a few hundred
+(``trig_random``), bit for bit and at their exact cycles, and the NumPy check
+agrees with the records of all sixteen dumped tests on both builds.
+``trig_width_saturate`` simulates 524,402 cycles and every other run stays
+under 14,000. The model's own predictions, dumped with ``+DUMP_MODEL``, also
+agree with the NumPy check on the sixteen dumped tests at three seeds each.

@@ -8,7 +8,6 @@ package ctdc_trig_ref_pkg;
   localparam int unsigned JudgeStage = 5;  // input cycle to the accept unit
   localparam int unsigned ReadyCycles = 2;
   localparam int unsigned ApplyReadyCycles = 9;
-  localparam int unsigned CmdCycles = 2;  // setup phase to the word the command meets
   localparam int unsigned MarkCycles = 2;  // setup phase to the presented word APPLY marks
   localparam longint unsigned WidthMax = 64'h00FF_FFFF;
   localparam longint unsigned CountMax = 64'hFFFF_FFFF;
@@ -304,7 +303,6 @@ package ctdc_trig_ref_pkg;
     xfer_t           xfer;
     bit              irq_next;
     longint unsigned predicted;
-    longint unsigned predicted_forced;
     longint unsigned applies;
     longint          enable_log[$];  // first judging cycle of each ENABLE set
     apply_log_t      apply_log[$];
@@ -313,7 +311,6 @@ package ctdc_trig_ref_pkg;
       this.num_ch = num_ch;
       errors = 0;
       predicted = 0;
-      predicted_forced = 0;
       applies = 0;
       reset();
     endfunction
@@ -756,7 +753,6 @@ package ctdc_trig_ref_pkg;
       expect_q.push_back(entry);
       reg_q.push_back(entry);
       predicted++;
-      if (forced) predicted_forced++;
     endfunction
 
     function void judge(longint e);
@@ -906,13 +902,6 @@ package ctdc_trig_ref_pkg;
     // Done once the scoreboard has compared the response
     function void xfer_done();
       xfer.active = 1'b0;
-    endfunction
-
-    function logic [31:0] status_word(longint e);
-      logic [31:0] data;
-      bit          err;
-      read_value(e, AddrStatus, data, err);
-      return data;
     endfunction
 
   endclass

@@ -35,7 +35,6 @@ module ctdc_trig_scoreboard
   int unsigned     errors = 0;
   longint unsigned records = 0;  // records compared bit for bit
   longint unsigned forced_records = 0;
-  longint unsigned real_records = 0;
   longint unsigned responses = 0;  // APB responses compared
   longint unsigned resets = 0;
   bit              irq_expect = 1'b0;
@@ -43,15 +42,12 @@ module ctdc_trig_scoreboard
   int              trg_fd = 0;  // record dump for the NumPy check
   bit              dump_model = 1'b0;  // dump the predicted records instead of the seen ones
   longint unsigned applies_logged = 0;
-  longint unsigned mode_records[4];
-  longint unsigned negative_records = 0;
   timed_rec_t      seen_log[$];  // every record seen, for tests
   bit              first_edge = 1'b1;
 
   initial begin
     model = new(NumCh);
     dump_model = $test$plusargs("DUMP_MODEL");
-    foreach (mode_records[m]) mode_records[m] = 0;
   end
 
   function automatic void fail(string msg);
@@ -100,9 +96,6 @@ module ctdc_trig_scoreboard
       end else begin
         records++;
         if (seen.forced) forced_records++;
-        else real_records++;
-        mode_records[seen.mode]++;
-        if (seen.negative) negative_records++;
       end
     end else if (seen.valid === 1'b1) begin
       fail($sformatf("record not predicted: %s", rec_text(seen)));

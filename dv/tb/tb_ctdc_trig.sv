@@ -304,11 +304,6 @@ module tb_ctdc_trig
     return u_adc.now_fs();
   endfunction
 
-  // Sampling time of lane k of the word n words after the next one.
-  function automatic longint lane_fs(longint words_ahead, int lane);
-    return u_adc.now_fs() + words_ahead * TRefFs + (longint'(lane) * TRefFs) / Lanes;
-  endfunction
-
   // DUMPS FOR THE NUMPY CHECK
   function automatic void dump_open(string name);
     if (!$value$plusargs("DUMPDIR=%s", dump_dir)) dump_dir = "build/trig_dump";
