@@ -398,11 +398,6 @@ below.
 
 * Setting CTRL.ENABLE is a change from 0 to 1. Writing 1 while it is set
   changes nothing.
-* "SINGLE_DONE set clear a pending force" is read as the rise of SINGLE_DONE,
-  as "ENABLE cleared" is the fall of ENABLE (the specification states FORCE
-  while disabled separately). A FORCE written while SINGLE_DONE is set stays
-  pending and is taken once ARM or an APPLY of normal or auto arming re-arms
-  the engine. ARM and FORCE in one write arm first.
 * ARM while disabled is ignored. No test issues it.
 * STATUS.HOLDOFF, ARMED, SINGLE_DONE and FORCE_PENDING in a read with its
   setup phase in cycle n show the accept unit's state after judging the word
@@ -450,8 +445,8 @@ Test                       Checks
                            holdoff pending until its end
 ``trig_force_single``      FORCE as the single trigger, ARM and FORCE in one write, FORCE
                            beside a real single trigger not fired by the next ARM
-``trig_force_after_done``  FORCE written while SINGLE_DONE is set: FORCE_PENDING, no record
-                           while disarmed, a forced record at the next ARM
+``trig_force_after_done``  FORCE written while SINGLE_DONE is set: ignored, no FORCE_PENDING
+                           and nothing fired by the next ARM
 ``trig_enable``            ENABLE toggled 24 times under traffic in normal or auto mode
 ``trig_lane0``             lane 0 crossing with a borrow, n = d at lane 0, a sample on the
                            threshold, a fall to T - H (no crossing) and one code below it

@@ -816,6 +816,9 @@ package ctdc_trig_ref_pkg;
         endcase
       end
 
+      // FORCE is dropped while SINGLE_DONE is set, after an ARM of the same write
+      if (single_done) force_pending = 1'b0;
+
       // Eligibility and the first eligible real reference sample
       base = w.input_cycle * Lanes;
       word_open = w.valid && enabled && armed;

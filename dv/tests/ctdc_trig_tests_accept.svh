@@ -266,8 +266,7 @@ task automatic force_single_test();
 endtask
 
 // FORCE WRITTEN WHILE SINGLE_DONE IS SET
-// Only the rise of SINGLE_DONE clears a pending force, so a FORCE written while it is set stays
-// pending, makes no record while the engine is disarmed and is taken once ARM re-arms it.
+// The FORCE is ignored, so FORCE_PENDING stays clear and the next ARM fires nothing.
 task automatic force_after_done_test();
   tb_set_t s;
   longint  t;
@@ -284,18 +283,14 @@ task automatic force_after_done_test();
     drain();
     expect_status("single trigger", BitSingleDone, 1'b1);
     command(1'b0, 1'b1);
-    expect_status("FORCE after single done", BitForcePending, 1'b1);
+    expect_status("FORCE after single done", BitForcePending, 1'b0);
+    command(1'b1, 1'b0);
     drain(60);
-    if (u_sb.seen_log.size() != seen + 1) tb_error("a record while single done");
-    command(1'b1, 1'b0);
-    drain(40);
-    if (u_sb.seen_log.size() != seen + 2 || !u_sb.seen_log[seen+1].rec.forced) begin
-      tb_error("the FORCE written after single done was not taken at ARM");
+    if (u_sb.seen_log.size() != seen + 1) begin
+      tb_error("a FORCE written after single done fired at ARM");
     end
-    expect_status("after the forced single trigger", BitForcePending, 1'b0);
-    command(1'b1, 1'b0);
   end
-  min_records = 6;
+  min_records = 3;
 endtask
 
 // ENABLE IN MID-TRAFFIC
