@@ -1,11 +1,7 @@
 // APB4 master model with a wait-state check.
 module ctdc_apb_bfm #(
     parameter int unsigned AddrW = 12,
-    parameter int unsigned DataW = 32,
-    // Default long-wait ranges: LUT_DATA and EDGE_KLO to EDGE_STEP of Crescent-TDC
-    parameter int unsigned LongRanges = 2,
-    parameter logic [LongRanges-1:0][AddrW-1:0] LongFirst = {12'h0D0, 12'h0C8},
-    parameter logic [LongRanges-1:0][AddrW-1:0] LongLast = {12'h0E0, 12'h0C8}
+    parameter int unsigned DataW = 32
 ) (
     input  logic                 clk_i,
     input  longint               cycle_i,    // cycle ending at this edge
@@ -71,12 +67,6 @@ module ctdc_apb_bfm #(
     rule.max_waits = max_waits;
     wait_rules.push_back(rule);
   endfunction
-
-  initial begin
-    for (int unsigned range = 0; range < LongRanges; range++) begin
-      add_wait_rule(LongFirst[range], LongLast[range], 2, max_wait);
-    end
-  end
 
   function automatic void timing(logic [AddrW-1:0] addr, int unsigned waits, bit err);
     logic [AddrW-1:0] word;

@@ -134,6 +134,12 @@ module tb_ctdc
       .pslverr_i(pslverr)
   );
 
+  // LUT_DATA and the edge registers wait for the window.
+  initial begin
+    u_apb.add_wait_rule(RegLutData, RegLutData, 2, u_apb.max_wait);
+    u_apb.add_wait_rule(RegEdgeKLo, RegEdgeStep, 2, u_apb.max_wait);
+  end
+
   ctdc_axis_sink u_axis (
       .clk_i   (clk),
       .rst_ni  (rst_ni),
