@@ -17,7 +17,8 @@ export TMPDIR := /tmp
 all: lint elab test
 
 # Run lists of the per-landing regression: the TDC's, then the trigger engine's.
-RUN_LISTS  := dv/tests/regress.list dv/tests/regress_b.list dv/tests/trig_unit.list
+RUN_LISTS  := dv/tests/regress.list dv/tests/regress_b.list dv/tests/trig_unit.list \
+              dv/tests/trig_regress.list
 
 # Units whose own tests pass take part in the mutant run.
 MUTANT_UNITS ?= ingress,lut,drift,merge,hist,cdf,seq
