@@ -21,7 +21,7 @@ RUN_LISTS  := dv/tests/regress.list dv/tests/regress_b.list dv/tests/trig_unit.l
               dv/tests/trig_regress.list
 
 # Units whose own tests pass take part in the mutant run.
-MUTANT_UNITS ?= ingress,lut,drift,merge,hist,cdf,seq
+MUTANT_UNITS ?= ingress,lut,drift,merge,hist,cdf,seq,trig_front,trig_width,trig_serial,trig_accept,trig_interp,trig_regs
 
 # The CI regression is the coverage run. The proofs run beside the mutant builds because they
 # use little more than one core.
