@@ -27,11 +27,13 @@ APB4 registers.
 
 ## Release 1.0
 
-This is release 1.0 of Crescent-TDC, and the ID register reads 0x43540100
-(block code "CT", version 1.0). Every feature of the requirements is built,
-and the known-issues list holds no data corruption, hang or missing feature.
-The RTL, constraints and flow settings of the release are those of the tree
-every figure below was measured on. The tools were Verilator 5.052, slang 11.0,
+Crescent-TDC is at release 1.0, and its ID register reads 0x43540100 (block
+code "CT", version 1.0). Every feature of the requirements is built, and the
+known-issues list holds no data corruption, hang or missing feature of it.
+Since the release its RTL has changed only in assertion labels, which now
+follow one rule. The digital trigger engine below is built and tested at its
+top level but is not yet released: its layout and gate-level check have not
+been run. The tools were Verilator 5.052, slang 11.0,
 Yosys 0.69 with its slang front end, SymbiYosys 0.68 with eqy and the yices,
 bitwuzla, boolector and abc engines, Icarus Verilog 13.0, Python 3 with NumPy,
 and OpenROAD 26Q2 with the OpenROAD flow scripts and their ASAP7 platform,
@@ -70,21 +72,74 @@ The ports, registers and timing are specified in `doc/interface.rst`, the
 units and their contracts in `doc/microarchitecture.rst`, and the software
 register header is `sw/ctdc_regs.h`.
 
+## Digital trigger engine
+
+The digital trigger engine, `ctdc_trig_top`, is the first companion block of
+Crescent-TDC and a top of its own in this repository. It watches the ADC
+sample stream of up to four channels, 32 unsigned 8-bit samples per channel
+and core cycle, and finds the trigger on an edge, on a pulse of a given
+width, on a runt or at the end of a clocked serial bit pattern. Each accepted
+trigger leaves on a fixed-latency trigger bus as a record with a timestamp in
+the 48.24 format of the TDC, interpolated linearly between the two samples
+around the threshold crossing.
+
+```
+ adc words  +--------------+ c2 +---------------+ c5 +--------------+ c6 +--------------+ c14
+ ---------->|    front     |--->| width  serial |--->|    accept    |--->|    interp    |---> trig_o
+ valid,     | selects,     |    | pulse, runt,  |    | mode, arming,|    | n/d by table,|
+ cycle      | levels A B C,|--->| pattern       |    | holdoff,     |    | timestamp,   |
+            | prefix scan  |    +---------------+    | force, auto  |    | record       |
+            +------^-------+          ^              +------^-------+    +------+-------+
+                   |                  |                     |                   |
+ APB4 -----> regs: staging, APPLY mark, commands, status, counters, last record, interrupts ---> irq_o
+```
+
+Features:
+
+- Large build with four ADC channels and small build with two, from the
+  `NumCh` parameter of `ctdc_trig_top`. One primary source feeds levels A
+  and B, and one clock source feeds level C, each with a threshold and a
+  hysteresis.
+- Every word of every cycle is judged, with no stall. Level states come from
+  a parallel prefix over the 32 lanes with the state carried between words.
+- Edge trigger on rising, falling or either slope. Pulse-width (glitch)
+  trigger on positive, negative or either pulses with width below LO, above
+  HI, inside or outside. Runt trigger of either polarity, optionally with the
+  same width condition. Serial-pattern trigger on a 64-bit pattern and mask,
+  with data sampled on level C crossings, up to 16 bits a word.
+- Normal, single and auto arming, ARM, FORCE and ENABLE, holdoff in samples
+  (at least 64) that ends mid-word, and at most one trigger per word.
+- Settings are staged and applied by APPLY, whose mark travels down the
+  pipeline with the word, so triggers in flight finish under the old settings.
+  Inconsistent settings are refused with PSLVERR and a sticky CFG_ERR.
+- Timestamps interpolated with a 255-entry reciprocal table and a split
+  8 x 28 multiply to 19 bits of sub-sample phase. Every record leaves exactly
+  14 cycles after the input register of the word holding its reference
+  sample, with the mode, slope or polarity, measured width, forced flag and a
+  16-bit sequence number.
+- Counters of triggers, forced triggers and gaps, the last timestamp as a
+  snapshot, and four interrupts.
+
+The ports, registers and timing are specified in `doc/trig_interface.rst`,
+the units in `doc/trig_microarchitecture.rst`, and the software register
+header is `sw/ctdc_trig_regs.h`. The file list is `rtl/ctdc_trig.f`.
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, file list `rtl/ctdc.f`, lint waivers in `rtl/lint/` |
-| `dv/tb/` | top-level testbench: macro, APB and stream BFMs, reference model, scoreboard |
+| `rtl/` | SystemVerilog RTL, file lists `rtl/ctdc.f` (Crescent-TDC) and `rtl/ctdc_trig.f` (trigger engine), lint waivers in `rtl/lint/` |
+| `dv/tb/` | top-level testbenches: macro, ADC, APB and stream BFMs, reference models, scoreboards |
 | `dv/tests/` | test tasks and run lists, known issues in `known_issues.list` |
-| `dv/unit/` | own testbenches of the histogram engine and the sort network |
+| `dv/unit/` | own testbenches of the histogram engine, the sort network and the trigger engine's prefix, width, serial, interpolation and register units |
 | `dv/gate/` | gate-level testbench for Icarus and the behavioural models of the ASAP7 macros |
-| `dv/scripts/` | NumPy recomputation of histograms and error statistics |
+| `dv/scripts/` | NumPy recomputation of histograms, error statistics and trigger records |
 | `dv/mutants/` | the mutant table |
-| `doc/` | interface, microarchitecture, design review, verification, formal proofs |
+| `doc/` | interface and microarchitecture of each block, design review, verification, formal proofs |
 | `formal/` | SymbiYosys harnesses, bound simulation checkers, eqy equivalence checks |
 | `syn/` | OpenROAD flow configuration, constraints, timing script and layout report check |
-| `sw/` | C register header |
+| `sw/` | C register headers |
+| `scripts/` | regression, elaboration, proof and mutant runners, coverage report, reciprocal table generator |
 
 ## Running
 
@@ -95,15 +150,15 @@ and need `FLOW_HOME` (the OpenROAD flow scripts) where they use the flow.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
-| `make elab` | Yosys elaboration of both builds with no latch, loop, undriven or multiply driven net |
-| `make test` | every run in `dv/tests/regress.list` and `regress_b.list`, both builds, with assertions on and random initial state (`COVERAGE=1` adds coverage) |
-| `make coverage` | the same runs with line, branch and cover-point coverage, checked against the targets |
+| `make lint` | Verilator `-Wall` and slang on both builds of both tops, and the check of the generated reciprocal table |
+| `make elab` | Yosys elaboration of both builds of both tops with no latch, loop, undriven or multiply driven net |
+| `make test` | every run in `dv/tests/regress.list`, `regress_b.list`, `trig_unit.list` and `trig_regress.list`, both builds, with assertions on and random initial state (`COVERAGE=1` adds coverage) |
+| `make coverage` | the same runs with line, branch and cover-point coverage, checked against the targets for each block |
 | `make formal` | every SymbiYosys proof in `formal/` and the eqy equivalence checks of the waived mutants |
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test |
 | `make test-long` | the long tier in `dv/tests/regress_long.list` |
-| `make synth BUILD_SIZE=large` | synthesis for ASAP7 and timing at 450 MHz at the slow corner, before placement (`small` for the small build) |
-| `make pnr` | layout of the seven units one by one at the small-build parameters (`UNIT=ctdc_drift` for one), each ended by the report check `syn/check.py` |
+| `make synth BUILD_SIZE=large` | synthesis for ASAP7 and timing at 450 MHz at the slow corner, before placement (`small` for the small build, `UNIT=ctdc_trig_top` for the trigger engine) |
+| `make pnr` | layout of the seven units one by one at the small-build parameters (`UNIT=ctdc_drift` for one, `UNIT=ctdc_top` for the whole block), each ended by the report check `syn/check.py` |
 | `make gate` | the small build's synthesized netlist in Icarus from an unknown state |
 
 ## Measured results
@@ -148,9 +203,17 @@ any make target.
 
 ### Layout
 
-The large build (150,406 cells) and the small build (48,267 cells) are both
-past the size the flow lays out whole on this machine, so the units are laid
-out one by one at the small-build parameters from the one `syn/config.mk` and
+One whole-block layout of the small build was tried (`make pnr
+UNIT=ctdc_top BUILD_SIZE=small`, 48,267 cells and 12 macros at 25% core
+utilization). It went through floorplan, placement, clock tree and global
+route, after which the worst setup slack at WC was -18.4 ps (total -66.2 ps),
+on the path from the reset synchronizer to a fill register of the LUT. The
+detailed router was then killed by the kernel for lack of memory at 50% of its
+first iteration, with 19.2 GB in the router (20.0 GB peak for the run) and
+5,247 violations still open, 2 h 21 min after the start, while a simulation
+regression of two testbench builds ran beside it. The large build (150,406
+cells) is larger still. The units are therefore laid out one by one at the
+small-build parameters from the one `syn/config.mk` and
 `syn/constraint.sdc`. A unit's ports get 20% of the cycle outside, because
 the far side of each port is a register of a neighbouring unit. Input delays
 are taken from the propagated clock at one of the unit's own flops, since in
@@ -178,9 +241,38 @@ runs do not fit beside each other on this machine.
 Simulation runs at about 20,000 to 40,000 cycles a second for the large build
 and 70,000 to 150,000 for the small one.
 
+### Digital trigger engine
+
+The trigger engine's figures were measured on the present tree. Its layout
+and the gate-level check of its netlist have not been run.
+
+| Target | Requirement | Measured | Measured by |
+|---|---|---|---|
+| Latency | exactly L_TRIG cycles after the input register of the word | 14 cycles on every record of every run, checked bit for bit against the reference model | `make test` (`trig_regress.list`), both builds |
+| Throughput | one word per channel every cycle, no stall | every word judged in every run, no ready on any port | `make test`, both builds |
+| Tests | every mode, arming mode, command and corner case | 47 tests on each build, 94 of 94 runs pass, and the five unit testbenches pass | `make test` (`trig_regress.list`, `trig_unit.list`) |
+| Independent check | NumPy recomputes the triggers from the dumped samples | agrees with every record of the 16 edge, pulse-width, runt and serial runs; interpolation error against the analog crossing with 8-bit codes and noise: rms 10 to 26 ps per run, peak 67 ps (one sample is 69.4 ps) | `make test` (`dv/scripts/ctdc_trig_check.py`) |
+| Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +727 ps (register to register +1,031 ps), large build; +742 ps (+999 ps), small build | `make synth UNIT=ctdc_trig_top` |
+| Size | | large build 53,614 cells, 7,665 um2; small build 51,806 cells, 7,331 um2; no macros | `make synth UNIT=ctdc_trig_top` |
+| Formal proofs | | prefix scan, front states and crossings, accept spacing and forcing rules, input-to-record latency and increasing timestamps proved by k-induction; the serial qualifier's proof did not close (known issues) | `make formal` |
+
+Both builds are above the plan's estimate of 25,000 to 40,000 cells. In the
+large build's synthesis report the width qualifier (32 lanes of 24-bit widths
+and compares, held over two stages) takes 32% of the area, the front 21%, the
+serial qualifier 15%, the accept unit 12%, the interpolation 10% and the
+registers 10%.
+
 ## Known issues
 
 Known issues, missed targets and features not yet built are listed, each with
-its reason, in `dv/tests/known_issues.list`. The release has one: the time
-order of the stream records through the whole merge is checked in every
-top-level run but not proved.
+its reason, in `dv/tests/known_issues.list`. There are two:
+
+- The serial qualifier of the trigger engine is checked against a
+  sequential shift register in its unit testbench, but its proof did not
+  close.
+- Mutant M41 (the reset value of the negative runt flag) survives. It is
+  equivalent by reading, because the flag is only read together with the
+  restart of the first valid word, but its equivalence proof did not close.
+
+The trigger engine has not been laid out and its netlist has not been run at
+gate level, so it is not part of a release.
