@@ -124,38 +124,40 @@ module ctdc_trig_regs
   };
 
   function automatic sel_e decode(logic [WordW-1:0] word);
+    sel_e sel;
     case (word)
-      RegId[ApbAddrW-1:2]:          return SelId;
-      RegConfig[ApbAddrW-1:2]:      return SelConfig;
-      RegCtrl[ApbAddrW-1:2]:        return SelCtrl;
-      RegCmd[ApbAddrW-1:2]:         return SelCmd;
-      RegApply[ApbAddrW-1:2]:       return SelApply;
-      RegStatus[ApbAddrW-1:2]:      return SelStatus;
-      RegIrqStatus[ApbAddrW-1:2]:   return SelIrqStatus;
-      RegIrqEnable[ApbAddrW-1:2]:   return SelIrqEnable;
-      RegMode[ApbAddrW-1:2]:        return SelMode;
-      RegSource[ApbAddrW-1:2]:      return SelSource;
-      RegLevelA[ApbAddrW-1:2]:      return SelLevelA;
-      RegLevelB[ApbAddrW-1:2]:      return SelLevelB;
-      RegLevelC[ApbAddrW-1:2]:      return SelLevelC;
-      RegWidthLo[ApbAddrW-1:2]:     return SelWidthLo;
-      RegWidthHi[ApbAddrW-1:2]:     return SelWidthHi;
-      RegHoldoff[ApbAddrW-1:2]:     return SelHoldoff;
-      RegAutoTimeout[ApbAddrW-1:2]: return SelAutoTimeout;
-      RegPatternLo[ApbAddrW-1:2]:   return SelPatternLo;
-      RegPatternHi[ApbAddrW-1:2]:   return SelPatternHi;
-      RegMaskLo[ApbAddrW-1:2]:      return SelMaskLo;
-      RegMaskHi[ApbAddrW-1:2]:      return SelMaskHi;
-      RegTrigCount[ApbAddrW-1:2]:   return SelTrigCount;
-      RegForcedCount[ApbAddrW-1:2]: return SelForcedCount;
-      RegGapCount[ApbAddrW-1:2]:    return SelGapCount;
-      RegLastTs0[ApbAddrW-1:2]:     return SelLastTs0;
-      RegLastTs1[ApbAddrW-1:2]:     return SelLastTs1;
-      RegLastTs2[ApbAddrW-1:2]:     return SelLastTs2;
-      RegLastInfo[ApbAddrW-1:2]:    return SelLastInfo;
-      RegLastWidth[ApbAddrW-1:2]:   return SelLastWidth;
-      default:                      return SelNone;
+      RegId[ApbAddrW-1:2]:          sel = SelId;
+      RegConfig[ApbAddrW-1:2]:      sel = SelConfig;
+      RegCtrl[ApbAddrW-1:2]:        sel = SelCtrl;
+      RegCmd[ApbAddrW-1:2]:         sel = SelCmd;
+      RegApply[ApbAddrW-1:2]:       sel = SelApply;
+      RegStatus[ApbAddrW-1:2]:      sel = SelStatus;
+      RegIrqStatus[ApbAddrW-1:2]:   sel = SelIrqStatus;
+      RegIrqEnable[ApbAddrW-1:2]:   sel = SelIrqEnable;
+      RegMode[ApbAddrW-1:2]:        sel = SelMode;
+      RegSource[ApbAddrW-1:2]:      sel = SelSource;
+      RegLevelA[ApbAddrW-1:2]:      sel = SelLevelA;
+      RegLevelB[ApbAddrW-1:2]:      sel = SelLevelB;
+      RegLevelC[ApbAddrW-1:2]:      sel = SelLevelC;
+      RegWidthLo[ApbAddrW-1:2]:     sel = SelWidthLo;
+      RegWidthHi[ApbAddrW-1:2]:     sel = SelWidthHi;
+      RegHoldoff[ApbAddrW-1:2]:     sel = SelHoldoff;
+      RegAutoTimeout[ApbAddrW-1:2]: sel = SelAutoTimeout;
+      RegPatternLo[ApbAddrW-1:2]:   sel = SelPatternLo;
+      RegPatternHi[ApbAddrW-1:2]:   sel = SelPatternHi;
+      RegMaskLo[ApbAddrW-1:2]:      sel = SelMaskLo;
+      RegMaskHi[ApbAddrW-1:2]:      sel = SelMaskHi;
+      RegTrigCount[ApbAddrW-1:2]:   sel = SelTrigCount;
+      RegForcedCount[ApbAddrW-1:2]: sel = SelForcedCount;
+      RegGapCount[ApbAddrW-1:2]:    sel = SelGapCount;
+      RegLastTs0[ApbAddrW-1:2]:     sel = SelLastTs0;
+      RegLastTs1[ApbAddrW-1:2]:     sel = SelLastTs1;
+      RegLastTs2[ApbAddrW-1:2]:     sel = SelLastTs2;
+      RegLastInfo[ApbAddrW-1:2]:    sel = SelLastInfo;
+      RegLastWidth[ApbAddrW-1:2]:   sel = SelLastWidth;
+      default:                      sel = SelNone;
     endcase
+    return sel;
   endfunction
 
   // Active set of a consistent staged set, HOLDOFF raised to its floor
