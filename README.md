@@ -165,7 +165,9 @@ and need `FLOW_HOME` (the OpenROAD flow scripts) where they use the flow.
 
 Each figure names the target that measured it and the build it came from.
 The simulation figures come from the fixed seeds of the run lists. Every
-figure was measured on the release's RTL, constraints and flow settings.
+figure was measured on the release's RTL, constraints and flow settings, or
+on the present tree where the row says so (the RTL of Crescent-TDC differs
+from the release only in assertion labels).
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
@@ -178,10 +180,10 @@ figure was measured on the release's RTL, constraints and flow settings.
 | Clock, after layout | 450 MHz, WC and BC | every unit passes at both corners (layout table below) | `make pnr` |
 | Size | | large build 150,406 cells, 90,665 um2, 20 SRAM and 18 register-file macros; small build 48,267 cells, 27,975 um2, 12 macros | `make synth` |
 | Gate level | known control outputs from X, one top-level test | every control output known for 5,376 cycles after reset; 76 events exactly 72 cycles after capture with the specified timestamps and stream records | `make gate`, small build |
-| Formal proofs | | 14 SymbiYosys proofs by k-induction (yices) and 2 eqy equivalence checks pass in 104 s; the time order of the stream through the whole merge is not proved, and is checked in every top-level run instead (see the known issues) | `make formal` |
-| Coverage | 90% of lines and branches, every cover point | 95.3% of lines, 98.6% of branches, 55 of 55 cover points, over 67 of 67 passing runs, every exclusion with its reason in `dv/coverage_waivers.txt` | `make ci` (`make coverage`) |
-| Mutants | 30, at most two waived | 28 killed, 2 waived (M07 and M25, each proved equivalent by eqy in `make formal`) | `make mutants` |
-| CI time | about 30 minutes | 23.3 minutes on eight cores | `bash .ci/run` |
+| Formal proofs | | 19 SymbiYosys proofs by k-induction (yices), the time order of the stream through the whole merge among them (five tasks, small build), and 2 eqy equivalence checks pass; with the trigger engine's five proofs, 26 of 26 in 408 s, measured on the present tree | `make formal` (in `bash .ci/run`) |
+| Coverage | 90% of lines and branches, every cover point | 95.3% of lines, 98.6% of branches of Crescent-TDC's RTL, every cover point of both blocks (108 of 108) hit, over 166 of 166 passing runs of both blocks, every exclusion with its reason in `dv/coverage_waivers.txt`, measured on the present tree | `make ci` (`make coverage`) |
+| Mutants | 30, at most two waived | 50 rows of both blocks: 47 killed, 2 waived (M07 and M25, each proved equivalent by eqy in `make formal`), M41 of the trigger engine surviving as a known issue; measured on the present tree, M49 on its own after its line moved | `make mutants` |
+| CI time | about 30 minutes | 48.5 minutes on eight cores for lint, elab, 166 runs with coverage, 26 proofs and 50 mutant rows (the run stopped on M49's moved line, which was then followed and run on its own) | `bash .ci/run` |
 
 Per-channel errors of the eight-channel runs, in ps:
 
@@ -254,7 +256,8 @@ and the gate-level check of its netlist have not been run.
 | Independent check | NumPy recomputes the triggers from the dumped samples | agrees with every record of the 16 edge, pulse-width, runt and serial runs; interpolation error against the analog crossing with 8-bit codes and noise: rms 10 to 26 ps per run, peak 67 ps (one sample is 69.4 ps) | `make test` (`dv/scripts/ctdc_trig_check.py`) |
 | Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +727 ps (register to register +1,031 ps), large build; +742 ps (+999 ps), small build | `make synth UNIT=ctdc_trig_top` |
 | Size | | large build 53,614 cells, 7,665 um2; small build 51,806 cells, 7,331 um2; no macros | `make synth UNIT=ctdc_trig_top` |
-| Formal proofs | | prefix scan, front states and crossings, accept spacing and forcing rules, input-to-record latency and increasing timestamps proved by k-induction; the serial qualifier's proof did not close (known issues) | `make formal` |
+| Formal proofs | | prefix scan, front states and crossings, accept spacing and forcing rules, input-to-record latency and increasing timestamps proved by k-induction (yices); the serial qualifier's proof did not close (known issues) | `make formal` |
+| Coverage | 90% of lines and branches of the trigger units, every cover point | 99.9% of lines (728 of 729), 99.0% of branches (283 of 286), every cover point hit | `make ci` (`make coverage`) |
 
 Both builds are above the plan's estimate of 25,000 to 40,000 cells. In the
 large build's synthesis report the width qualifier (32 lanes of 24-bit widths
@@ -265,7 +268,7 @@ registers 10%.
 ## Known issues
 
 Known issues, missed targets and features not yet built are listed, each with
-its reason, in `dv/tests/known_issues.list`. There are two:
+its reason, in `dv/tests/known_issues.list`. There are three:
 
 - The serial qualifier of the trigger engine is checked against a
   sequential shift register in its unit testbench, but its proof did not
@@ -273,6 +276,9 @@ its reason, in `dv/tests/known_issues.list`. There are two:
 - Mutant M41 (the reset value of the negative runt flag) survives. It is
   equivalent by reading, because the flag is only read together with the
   restart of the first valid word, but its equivalence proof did not close.
+- `make ci` takes about 48 minutes on eight cores against an aim of about
+  half an hour, since the trigger engine's tests and twenty more mutant rows
+  joined it.
 
 The trigger engine has not been laid out and its netlist has not been run at
 gate level, so it is not part of a release.
