@@ -21,11 +21,7 @@ module ctdc_ram_2p #(
 `ifdef CTDC_ASAP7
 
   localparam int unsigned MacroW = 64;
-  localparam int unsigned NumMacros = 2;
-
-  if (Depth != 64 || Width > NumMacros * MacroW) begin : gen_bad_shape
-    $error("ctdc_ram_2p maps only 64-word RAMs of up to 128 bits");
-  end
+  localparam int unsigned NumMacros = (Width + MacroW - 1) / MacroW;
 
   logic [NumMacros*MacroW-1:0] macro_wdata;
   logic [NumMacros*MacroW-1:0] macro_rdata;
@@ -35,17 +31,33 @@ module ctdc_ram_2p #(
 
   // Every bit is written, so the write mask is tied high.
   for (genvar m = 0; m < NumMacros; m++) begin : gen_macro
-    fakeregfile_64x64 u_macro (
-      .rclk     (clk_i),
-      .ren_in   (re_i),
-      .raddr_in (raddr_i),
-      .rdata_out(macro_rdata[m*MacroW+:MacroW]),
-      .wclk     (clk_i),
-      .wen_in   (we_i),
-      .waddr_in (waddr_i),
-      .wdata_in (macro_wdata[m*MacroW+:MacroW]),
-      .wmask_in ({MacroW{1'b1}})
-    );
+    if (Depth == 64) begin : gen_64x64
+      fakeregfile_64x64 u_macro (
+        .rclk     (clk_i),
+        .ren_in   (re_i),
+        .raddr_in (raddr_i),
+        .rdata_out(macro_rdata[m*MacroW+:MacroW]),
+        .wclk     (clk_i),
+        .wen_in   (we_i),
+        .waddr_in (waddr_i),
+        .wdata_in (macro_wdata[m*MacroW+:MacroW]),
+        .wmask_in ({MacroW{1'b1}})
+      );
+    end else if (Depth == 128) begin : gen_128x64
+      fakeregfile_128x64 u_macro (
+        .rclk     (clk_i),
+        .ren_in   (re_i),
+        .raddr_in (raddr_i),
+        .rdata_out(macro_rdata[m*MacroW+:MacroW]),
+        .wclk     (clk_i),
+        .wen_in   (we_i),
+        .waddr_in (waddr_i),
+        .wdata_in (macro_wdata[m*MacroW+:MacroW]),
+        .wmask_in ({MacroW{1'b1}})
+      );
+    end else begin : gen_bad_shape
+      $error("ctdc_ram_2p maps 64-word and 128-word register files only");
+    end
   end
 
 `else

@@ -14,26 +14,44 @@ module ctdc_ram_sp #(
 
 `ifdef CTDC_ASAP7
 
-  localparam int unsigned MacroW = 39;
+  logic [Width-1:0] macro_rdata;
 
-  if (Depth != 2048 || Width > MacroW) begin : gen_bad_shape
-    $error("ctdc_ram_sp maps only 2048-word RAMs of up to 39 bits");
+  assign rdata_o = macro_rdata;
+
+  if (Depth == 2048 && Width <= 39) begin : gen_2048x39
+    logic [38:0] wide_rdata;
+
+    assign macro_rdata = wide_rdata[Width-1:0];
+
+    fakeram7_2048x39 u_macro (
+      .clk    (clk_i),
+      .ce_in  (req_i),
+      .we_in  (we_i),
+      .addr_in(addr_i),
+      .wd_in  (39'(wdata_i)),
+      .rd_out (wide_rdata)
+    );
+  end else if (Depth == 256 && Width == 256) begin : gen_256x256
+    fakeram7_256x256 u_macro (
+      .clk    (clk_i),
+      .ce_in  (req_i),
+      .we_in  (we_i),
+      .addr_in(addr_i),
+      .wd_in  (wdata_i),
+      .rd_out (macro_rdata)
+    );
+  end else if (Depth == 64 && Width == 256) begin : gen_64x256
+    fakeram7_64x256 u_macro (
+      .clk    (clk_i),
+      .ce_in  (req_i),
+      .we_in  (we_i),
+      .addr_in(addr_i),
+      .wd_in  (wdata_i),
+      .rd_out (macro_rdata)
+    );
+  end else begin : gen_bad_shape
+    $error("ctdc_ram_sp maps 2048 x 39, 256 x 256 and 64 x 256 words only");
   end
-
-  logic [MacroW-1:0] macro_wdata;
-  logic [MacroW-1:0] macro_rdata;
-
-  assign macro_wdata = MacroW'(wdata_i);
-  assign rdata_o     = macro_rdata[Width-1:0];
-
-  fakeram7_2048x39 u_macro (
-    .clk    (clk_i),
-    .ce_in  (req_i),
-    .we_in  (we_i),
-    .addr_in(addr_i),
-    .wd_in  (macro_wdata),
-    .rd_out (macro_rdata)
-  );
 
 `else
 

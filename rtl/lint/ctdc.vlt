@@ -11,3 +11,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ctdc_pkg.sv"
 
 // The trigger engine package likewise serves both builds and the testbench.
 lint_off -rule UNUSEDPARAM -file "*rtl/ctdc_trig_pkg.sv"
+
+// The acquisition controller's package likewise serves both builds and the testbench.
+lint_off -rule UNUSEDPARAM -file "*rtl/ctdc_acq_pkg.sv"
