@@ -1,5 +1,5 @@
 Acquisition-memory controller interface
-======================================
+=======================================
 
 The acquisition-memory controller, ``ctdc_acq_top``, writes the ADC sample
 stream of up to four channels, 32 samples per channel and core cycle, into
@@ -183,10 +183,9 @@ outcome is the first condition that holds, in this order:
 Order Outcome    Condition                                                     Counter
 ===== ========== ============================================================= ==========================
 1     overflow   TDC trigger with the overflow flag                            OVERFLOW_COUNT
-2     full       ENABLE was clear in cycle p + 2, or no segment is filling     FULL_COUNT
-               in cycle j
+2     full       ENABLE was clear in cycle p + 2, or no segment fills in j     FULL_COUNT
 3     busy       the filling segment already holds a trigger in cycle j        BUSY_COUNT
-4     broken     a writer cycle from p + 4 to j has no contiguous word          BROKEN_COUNT
+4     broken     a writer cycle from p + 4 to j has no contiguous word         BROKEN_COUNT
 5     range      d < -SEG_WORDS                                                RANGE_COUNT
 6     late       d >= F and F = SEG_WORDS                                      LATE_COUNT
 7     early      d >= F and F < SEG_WORDS                                      EARLY_COUNT
