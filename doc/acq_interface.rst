@@ -112,7 +112,7 @@ A word presented in cycle q is at the writer's input in cycle q + 2 + DELAY,
 with its valid and cycle, so gaps and jumps reach the writer as they were
 presented. After reset, only words presented in cycle 0 or later reach the
 writer. After a write of DELAY whose setup phase is in cycle n, only words
-presented in cycle n + 2 or later do. The cycles in between reach the writer as
+presented in cycle n + 1 or later do. The cycles in between reach the writer as
 gaps. We call the cycle in which a word is at the writer's input its writer
 cycle.
 
