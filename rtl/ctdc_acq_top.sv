@@ -126,6 +126,7 @@ module ctdc_acq_top
       .window_i   (window),
       .layout_i   (layout),
       .enable_i   (enable),
+      .clear_i    (clear),
       .seg_i      (seg_status),
       .mem_write_o(mem_write),
       .mem_wdata_o(mem_wdata),
