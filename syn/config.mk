@@ -8,15 +8,17 @@ ifeq ($(BUILD_SIZE),large)
   param_NumCh            = NumCh 8
   param_NumEng           = NumEng 2
   trig_NumCh             = NumCh 4
+  acq_params             = NumCh 4 NumTdc 8
 else ifeq ($(BUILD_SIZE),small)
   param_NumCh            = NumCh 2
   param_NumEng           = NumEng 1
   trig_NumCh             = NumCh 2
+  acq_params             = NumCh 2 NumTdc 2
 else
   $(error BUILD_SIZE must be large or small, not '$(BUILD_SIZE)')
 endif
 units                    = ctdc_top ctdc_ingress ctdc_hist ctdc_cdf ctdc_lut ctdc_drift ctdc_merge ctdc_seq \
-                           ctdc_trig_top
+                           ctdc_trig_top ctdc_acq_top
 ifeq ($(filter $(UNIT),$(units)),)
   $(error UNIT must be one of $(units), not '$(UNIT)')
 endif
@@ -36,6 +38,10 @@ ifeq ($(UNIT),ctdc_trig_top)
   # It holds constants, not state, so the RAM size limit does not apply to it.
   export SYNTH_MEMORY_MAX_BITS = 8192
 endif
+ifeq ($(UNIT),ctdc_acq_top)
+  param_names            =
+  param_trig             = $(acq_params)
+endif
 
 export DESIGN_NAME       = $(UNIT)
 export DESIGN_NICKNAME   = $(UNIT)_$(BUILD_SIZE)
@@ -43,7 +49,7 @@ export VERILOG_TOP_PARAMS = $(foreach name,$(param_names),$(param_$(name))) $(pa
 
 # SOURCES
 export CTDC_ROOT        ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-file_list                = $(if $(filter ctdc_trig_top,$(UNIT)),rtl/ctdc_trig.f,rtl/ctdc.f)
+file_list                = $(if $(filter ctdc_trig_top,$(UNIT)),rtl/ctdc_trig.f,$(if $(filter ctdc_acq_top,$(UNIT)),rtl/ctdc_acq.f,rtl/ctdc.f))
 export VERILOG_FILES     = $(addprefix $(CTDC_ROOT)/,$(shell grep -v '^+' $(CTDC_ROOT)/$(file_list)))
 export VERILOG_INCLUDE_DIRS = $(CTDC_ROOT)/rtl/include
 export VERILOG_DEFINES   = -D CTDC_ASAP7
@@ -56,10 +62,14 @@ export SYNTH_HIERARCHICAL ?= 1
 export ADDER_MAP_FILE   :=
 
 # MACROS AND CORNERS
-export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
-                           $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
-export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
-                           $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+# The acquisition controller uses its own macro shapes and none of the TDC's SRAM.
+ifeq ($(UNIT),ctdc_acq_top)
+  ctdc_macros            = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+else
+  ctdc_macros            = fakeram7_2048x39 fakeregfile_64x64
+endif
+export ADDITIONAL_LEFS   = $(foreach macro,$(ctdc_macros),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS   = $(foreach macro,$(ctdc_macros),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export CORNER            = WC
 export CORNERS           = WC BC
 export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
