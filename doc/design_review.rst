@@ -389,3 +389,79 @@ both builds.
        as i x 2^19 - (2^19 - phase), with the borrow at lane 0.
      - ``ctdc_trig_interp``, ``ctdc_trig_accept``
      - ``trig_review_t5``
+
+Acquisition-memory controller
+-----------------------------
+
+The controller's plan was reviewed before its RTL by a reviewer who had only
+the requirements and the plan, with the other two plans for the facts of the
+inputs. The reviewer worked cases through ordinary operation, limits, errors
+and mode changes, and checked the budgets. Each finding below has a test of
+its own, run in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 26 12 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Module
+     - Covered by
+   * - A1
+     - Engine source with SEG_LOG2 = 3 or 4. The engine's record comes at least
+       14 cycles after its word and the window arithmetic adds a few more, so
+       at the judgement d is larger than any segment can hold and every
+       trigger is early or late. A TDC source lags by 74 cycles or more and
+       fails the same way.
+     - high
+     - The words pass a delay line of DELAY words (0 to 127) in SRAM before
+       the writer, and software sets DELAY so that each trigger is judged
+       when its own word has just been written.
+     - ``ctdc_acq_delay``
+     - ``acq_review_a1``, ``unit_acq_delay``
+   * - A2
+     - SEG_LOG2 = 6 with a full segment and a word every cycle. A trigger with
+       d = 63 judged against the registered W accepts a pre-window whose first
+       word is overwritten by the word written in the same cycle, and a record
+       whose last word is written in the judging cycle never closes.
+     - high
+     - The judgement uses the writer's state after the judging cycle's own
+       write, and an accept or close governs the writes from the next cycle.
+     - ``ctdc_acq_write``
+     - ``acq_review_a2``, ``unit_acq_write``
+   * - A3
+     - The write bank follows a pointer that moves only on written words.
+       After an odd gap or a change of segment the readout meets the written
+       bank, and a record placed from a pointer restarted at 0 lies two words
+       off.
+     - high
+     - A word's address is the segment base plus its own cycle modulo
+       SEG_WORDS, and its bank is the cycle's parity. A read waits while the
+       writer writes its bank.
+     - ``ctdc_acq_write``, ``ctdc_acq_mem``, ``ctdc_acq_read``
+     - ``acq_review_a3``, ``unit_acq_read``
+   * - A4
+     - ENABLE low with three records queued and a packet in flight, then REC,
+       SEG_LOG2 and RD_MASK rewritten. The packet changes its length midway,
+       queued segments are read at bases outside the memory, and the next
+       fill overwrites queued records.
+     - high
+     - The layout settings, DELAY and TRIG_SRC can be written only while
+       acquisition is disabled, no segment is complete and no packet is in
+       flight. RD_MASK is taken at each header beat. A trigger whose window
+       arithmetic began before ENABLE rose is full.
+     - ``ctdc_acq_regs``, ``ctdc_acq_read``, ``ctdc_acq_trig``
+     - ``acq_review_a4``, ``acq_regs``
+   * - A5
+     - A trigger's d is formed, then a gap or a counter jump arrives before its
+       judgement. A d counted from written words is off by the gap or the
+       jump, so the record is placed a word off under a header that claims
+       alignment, or it waits for a word that never comes.
+     - high
+     - The writer numbers its runs and a trigger carries the run of its
+       distance. A trigger whose run has changed by its judgement is broken,
+       and a gap or jump before the close abandons an accepted record.
+     - ``ctdc_acq_write``
+     - ``acq_review_a5``, ``unit_acq_write``
