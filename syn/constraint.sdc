@@ -9,36 +9,34 @@ create_clock -name core_clock -period $clock_period [get_ports clk_i]
 set_clock_uncertainty -setup 50 [get_clocks core_clock]
 set_clock_uncertainty -hold 20 [get_clocks core_clock]
 
-if {$design in {ctdc_top ctdc_trig_top}} {
+set flops [get_cells -hierarchical -filter "ref_name =~ DFF*"]
+if {[llength $flops] == 0} {
+  error "no flop in $design to take the input delays from"
+}
+# In the chip one clock tree is balanced over every block and unit, so the register that drives
+# an input is clocked when this design's registers are: input delays are taken from the
+# propagated clock at one of its own flops. The earliest input change after that clock is the
+# driver's clock-to-Q at the fast corner, about 35 ps; the wire is not counted. Outputs keep
+# delays from the ideal clock: their setup budget loses the insertion delay, and the far side's
+# hold is its own input minimum.
+set input_ref [list -reference_pin [get_pins [get_full_name [lindex $flops 0]]/CLK]]
+set input_min 35
+set output_min 0
+
+if {$design in {ctdc_top ctdc_trig_top ctdc_acq_top}} {
   # Every top port is registered inside the block, so the outside gets most of the cycle.
   set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
   set input_max [expr {$clock_period * 0.6}]
-  set input_min 0
   set output_max [expr {$clock_period * 0.6}]
-  set output_min 0
-  set input_ref {}
 } else {
   # A unit port is driven by a register of a neighbouring unit or drives one, so the far side
   # of the port needs only clock-to-Q or setup and the wire between units, for which we set
   # aside 20% of the cycle. Paths through two units are timed end to end in the whole design.
-  # In the whole design one clock tree is balanced over every unit, so a neighbour's register
-  # is clocked when this unit's registers are: input delays are taken from the propagated clock
-  # at one of the unit's own flops. The earliest input change after that clock is the
-  # neighbour's clock-to-Q at the fast corner, about 35 ps; the wire is not counted.
   # The unit's rst_ni comes from the top's reset synchronizer and is released synchronously,
   # so its recovery and removal are timed like any other input.
-  # Outputs keep delays from the ideal clock: their setup budget loses the unit's insertion
-  # delay, and the neighbour's hold is the input minimum of that neighbour.
   set data_inputs [all_inputs -no_clocks]
   set input_max [expr {$clock_period * 0.2}]
-  set input_min 35
   set output_max [expr {$clock_period * 0.2}]
-  set output_min 0
-  set flops [get_cells -hierarchical -filter "ref_name =~ DFF*"]
-  if {[llength $flops] == 0} {
-    error "no flop in $design to take the input delays from"
-  }
-  set input_ref [list -reference_pin [get_pins [get_full_name [lindex $flops 0]]/CLK]]
 }
 
 # PORT DELAYS
@@ -49,7 +47,7 @@ set_output_delay -min $output_min -clock core_clock [all_outputs]
 
 # The top's reset input goes straight into the synchronizer, whose flops are reset
 # asynchronously, so no path from it has a timing relation to the clock.
-if {$design in {ctdc_top ctdc_trig_top}} {
+if {$design in {ctdc_top ctdc_trig_top ctdc_acq_top}} {
   set_input_delay -max 0 -clock core_clock [get_ports rst_ni]
   set_input_delay -min 0 -clock core_clock [get_ports rst_ni]
   set_false_path -from [get_ports rst_ni]
