@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/ctdc_pkg.sv
+rtl/ctdc_trig_pkg.sv
+rtl/ctdc_acq_pkg.sv
+rtl/ctdc_ram_sp.sv
+rtl/ctdc_ram_2p.sv
+rtl/ctdc_acq_delay.sv
+dv/unit/acq_delay/tb_ctdc_acq_delay.sv
