@@ -49,7 +49,7 @@ module ctdc_acq_trig
   } source_t;
 
   // INPUT REGISTER
-  logic                  in_valid_q;
+  logic                  in_any_valid;
   tp_lane_t [NumTdc-1:0] tp_q;
   source_t               engine_q;
   logic     [NumTdc-1:0] tp_valid_q;
@@ -77,7 +77,7 @@ module ctdc_acq_trig
     engine_q.negative <= trig_i.negative;
   end
 
-  assign in_valid_q = trig_valid_q || (|tp_valid_q);
+  assign in_any_valid = trig_valid_q || (|tp_valid_q);
 
   // SOURCE SELECT
   logic    [NumTdc-1:0] lane_match;
@@ -211,7 +211,7 @@ module ctdc_acq_trig
   `CTDC_ASSERT(
       TdcFieldsZero_A,
       window_o.valid && window_o.src_tdc |-> !window_o.forced && window_o.mode == ModeEdge && !window_o.negative)
-  `CTDC_ASSERT(ValidOnlyFromInput_A, window_o.valid |-> $past(in_valid_q, TrigWindow - 1))
+  `CTDC_ASSERT(ValidOnlyFromInput_A, window_o.valid |-> $past(in_any_valid, TrigWindow - 1))
 
   `CTDC_COVER(TdcOverflow_C, window_o.valid && window_o.ovf)
   `CTDC_COVER(SeveralLanesMatch_C, layout_i.src_tdc && $countones(lane_match) > 1)
