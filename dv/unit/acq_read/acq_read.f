@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/ctdc_pkg.sv
+rtl/ctdc_trig_pkg.sv
+rtl/ctdc_acq_pkg.sv
+rtl/ctdc_acq_read.sv
+dv/unit/acq_read/tb_ctdc_acq_read.sv
