@@ -49,8 +49,8 @@ module ctdc_acq_read
 
   `include "ctdc_assert.svh"
 
-  // Beats held between the rotator and the output register. Three cover the request to FIFO
-  // loop at one beat a cycle, the fourth lets a stalled stream restart without a bubble.
+  // Beats held between the rotator and the output register. A credit returns three cycles
+  // after its request, so three entries keep one beat a cycle and the fourth is margin.
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned FifoPtrW = $clog2(FifoDepth);
   localparam int unsigned FifoCntW = FifoPtrW + 1;
@@ -196,7 +196,7 @@ module ctdc_acq_read
 
   // RAM STAGE AND ROTATOR
   // Beat k takes lanes off to 31 of word k and lanes 0 to off - 1 of word k + 1, so with off
-  // set a beat leaves when its second word arrives and the block's first word only loads prev.
+  // set a beat leaves when its second word arrives and the block's first word only loads prev_q.
   ram_tag_t ram_d, ram_q;
   lane_t off_d, off_q;
   word_t prev_q;

@@ -1,11 +1,4 @@
 #!/usr/bin/env python3
-"""Checks sw/ctdc_acq_regs.h against the register map and header beat of rtl/ctdc_acq_pkg.sv.
-
-Every #define of the header must match a value taken from the packages, and every register of
-the package must have its offset in the header. The header must also compile as strict C99.
-Exits non-zero on any difference, a missing file or a missing compiler.
-"""
-
 import argparse
 import math
 import re
@@ -49,11 +42,7 @@ def cast(width, value):
 
 
 def parse_packages(root):
-    """Returns the localparams of each package and the widths of the typedefs of all packages.
-
-    Expressions are evaluated with the names of every package seen so far, as the packages
-    import from each other.
-    """
+    # Expressions see the names of every package read so far, as the packages import each other.
     params = {}
     own = {}
     widths = {"logic": 1, "bit": 1}
@@ -144,7 +133,6 @@ def mask(width, shift=0):
 
 
 def expected_defines(own, structs):
-    """Builds the value every define must have from the packages and the register table."""
     # The controller's own names first, then the few taken from the other packages
     p = dict(own["rtl/ctdc_acq_pkg.sv"])
     p["Lanes"] = own["rtl/ctdc_trig_pkg.sv"].get("Lanes")
@@ -273,8 +261,10 @@ def compile_header(root, header):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--root", default=".", help="repository root")
+    parser = argparse.ArgumentParser(
+        description="Check the C register header against the acquisition controller's package.")
+    parser.add_argument("--root", default=str(Path(__file__).resolve().parent.parent),
+                        help="repository root")
     args = parser.parse_args()
     root = Path(args.root)
 
