@@ -28,12 +28,12 @@ module ctdc_acq_seg
   `include "ctdc_assert.svh"
 
   // LAYOUT
-  // The copies lag the settings by a cycle, which is harmless because the layout only changes
-  // while acquisition is disabled and every segment is free.
+  // The REC_COUNT copies lag the setting by a cycle, which is harmless because it only changes
+  // while acquisition is disabled.
   logic [SegLog2W-1:0] seg_log2;
-  seg_cnt_t            num_seg_q;
-  seg_cnt_t            num_seg_last_q;  // NumSeg - 1
-  seg_idx_t            seg_mask_q;
+  seg_cnt_t            num_seg;
+  seg_cnt_t            num_seg_last;  // NumSeg - 1
+  seg_idx_t            seg_mask;
   logic                limited_q;  // REC_COUNT is not 0
   rec_count_t          rec_last_q;  // REC_COUNT - 1
 
@@ -46,25 +46,27 @@ module ctdc_acq_seg
     end
   end
 
+  assign num_seg      = seg_cnt_t'(MemWords >> seg_log2);
+  assign num_seg_last = num_seg - seg_cnt_t'(1);
+  assign seg_mask     = seg_idx_t'(num_seg_last);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      num_seg_q      <= seg_cnt_t'(MemWords >> SegLog2Reset);
-      num_seg_last_q <= seg_cnt_t'((MemWords >> SegLog2Reset) - 1);
-      seg_mask_q     <= seg_idx_t'((MemWords >> SegLog2Reset) - 1);
-      limited_q      <= 1'b0;
-      rec_last_q     <= '0;
+      limited_q  <= 1'b0;
+      rec_last_q <= '0;
     end else begin
-      num_seg_q      <= seg_cnt_t'(MemWords >> seg_log2);
-      num_seg_last_q <= seg_cnt_t'(MemWords >> seg_log2) - seg_cnt_t'(1);
-      seg_mask_q     <= seg_idx_t'((MemWords >> seg_log2) - 1);
-      limited_q      <= layout_i.rec_count != '0;
-      rec_last_q     <= layout_i.rec_count - rec_count_t'(1);
+      limited_q  <= layout_i.rec_count != '0;
+      rec_last_q <= layout_i.rec_count - rec_count_t'(1);
     end
   end
 
   // RING
+  // A layout write may leave the indices past the new number of segments while every segment is
+  // free, so they are taken modulo NumSeg wherever they are used.
   seg_idx_t   read_idx_q;
-  seg_idx_t   fill_idx_q;  // read_idx + count, modulo NumSeg
+  seg_idx_t   fill_idx_q;  // read_idx + count
+  seg_idx_t   read_idx;
+  seg_idx_t   fill_idx;
   seg_cnt_t   count_q;  // complete and reading
   logic       reading_q;
   rec_count_t tally_q;  // records closed since start or CLEAR
@@ -75,11 +77,13 @@ module ctdc_acq_seg
   logic       full_next;
 
   assign reach_done = close_i && limited_q && tally_q == rec_last_q;
+  assign read_idx   = read_idx_q & seg_mask;
+  assign fill_idx   = fill_idx_q & seg_mask;
 
   // Full after this cycle's close and free, from registered compares only.
   always_comb begin
     case ({close_i, read_free_i})
-      2'b10:   full_next = count_q == num_seg_last_q;
+      2'b10:   full_next = count_q == num_seg_last;
       2'b01:   full_next = 1'b0;
       default: full_next = full_q;
     endcase
@@ -106,10 +110,10 @@ module ctdc_acq_seg
       avail_q    <= 1'b1;
     end else begin
       if (read_free_i) begin
-        read_idx_q <= (read_idx_q + seg_idx_t'(1)) & seg_mask_q;
+        read_idx_q <= (read_idx + seg_idx_t'(1)) & seg_mask;
       end
       if (close_i) begin
-        fill_idx_q <= (fill_idx_q + seg_idx_t'(1)) & seg_mask_q;
+        fill_idx_q <= (fill_idx + seg_idx_t'(1)) & seg_mask;
       end
       if (close_i && !read_free_i) begin
         count_q <= count_q + seg_cnt_t'(1);
@@ -143,9 +147,9 @@ module ctdc_acq_seg
   // STATUS
   always_comb begin
     status_o.filling  = enable_i && avail_q;
-    status_o.fill_idx = fill_idx_q;
+    status_o.fill_idx = fill_idx;
     status_o.queued   = count_q != '0 && !reading_q;
-    status_o.read_idx = read_idx_q;
+    status_o.read_idx = read_idx;
     status_o.reading  = reading_q;
     status_o.count    = count_q;
     status_o.full     = full_q;
@@ -153,10 +157,10 @@ module ctdc_acq_seg
   end
 
   // ASSERTIONS
-  `CTDC_ASSERT(CountBound_A, count_q <= num_seg_q)
-  `CTDC_ASSERT(FullMatchesCount_A, full_q == (count_q == num_seg_q))
+  `CTDC_ASSERT(CountBound_A, count_q <= num_seg)
+  `CTDC_ASSERT(FullMatchesCount_A, full_q == (count_q == num_seg))
   `CTDC_ASSERT(AvailMatchesState_A, avail_q == (!full_q && !done_q))
-  `CTDC_ASSERT(FillFollowsRead_A, fill_idx_q == ((read_idx_q + seg_idx_t'(count_q)) & seg_mask_q))
+  `CTDC_ASSERT(FillFollowsRead_A, fill_idx == ((read_idx + seg_idx_t'(count_q)) & seg_mask))
   `CTDC_ASSERT(CloseWhileFilling_A, close_i |-> status_o.filling)
   `CTDC_ASSERT(StartWhenQueued_A, read_start_i |-> status_o.queued)
   `CTDC_ASSERT(FreeWhileReading_A, read_free_i |-> reading_q && !read_start_i)

@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/ctdc_pkg.sv
+rtl/ctdc_trig_pkg.sv
+rtl/ctdc_acq_pkg.sv
+rtl/ctdc_acq_write.sv
+rtl/ctdc_acq_seg.sv
+dv/unit/acq_write/tb_ctdc_acq_write.sv
