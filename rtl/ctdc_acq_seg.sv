@@ -30,12 +30,12 @@ module ctdc_acq_seg
   // LAYOUT
   // The REC_COUNT copies lag the setting by a cycle, which is harmless because it only changes
   // while acquisition is disabled.
-  logic [SegLog2W-1:0] seg_log2;
-  seg_cnt_t            num_seg;
-  seg_cnt_t            num_seg_last;  // NumSeg - 1
-  seg_idx_t            seg_mask;
-  logic                limited_q;  // REC_COUNT is not 0
-  rec_count_t          rec_last_q;  // REC_COUNT - 1
+  logic       [SegLog2W-1:0] seg_log2;
+  seg_cnt_t                  num_seg;
+  seg_cnt_t                  num_seg_last;  // NumSeg - 1
+  seg_idx_t                  seg_mask;
+  logic                      limited_q;  // REC_COUNT is not 0
+  rec_count_t                rec_last_q;  // REC_COUNT - 1
 
   always_comb begin
     seg_log2 = layout_i.seg_log2;
@@ -81,8 +81,12 @@ module ctdc_acq_seg
   assign fill_idx   = fill_idx_q & seg_mask;
 
   // Full after this cycle's close and free, from registered compares only.
+  logic [1:0] change;
+
+  assign change = {close_i, read_free_i};
+
   always_comb begin
-    case ({close_i, read_free_i})
+    case (change)
       2'b10:   full_next = count_q == num_seg_last;
       2'b01:   full_next = 1'b0;
       default: full_next = full_q;

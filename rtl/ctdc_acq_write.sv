@@ -20,9 +20,9 @@ module ctdc_acq_write
     // verilator lint_on SYNCASYNCNET
 
     // WORDS AND TRIGGERS
-    input stream_info_t              info_i,
+    input stream_info_t             info_i,
     input word_t        [NumCh-1:0] word_i,
-    input window_t                   window_i,
+    input window_t                  window_i,
 
     // SETTINGS AND COMMANDS
     // Only the segment size and PRE are used here.
@@ -34,11 +34,11 @@ module ctdc_acq_write
     input logic        clear_i,
 
     // MEMORY WRITES
-    output mem_write_t              mem_write_o,
-    output word_t       [NumCh-1:0] mem_wdata_o,
-    output logic                    hdr_we_o,
-    output seg_idx_t                hdr_idx_o,
-    output header_t                 hdr_o,
+    output mem_write_t             mem_write_o,
+    output word_t      [NumCh-1:0] mem_wdata_o,
+    output logic                   hdr_we_o,
+    output seg_idx_t               hdr_idx_o,
+    output header_t                hdr_o,
 
     // EVENTS AND STATE
     output logic          close_o,
@@ -55,18 +55,18 @@ module ctdc_acq_write
 
   // Trigger fields carried from the window register to the judgement
   typedef struct packed {
-    logic  ovf;
-    logic  armed;
+    logic ovf;
+    logic armed;
     slot_t start;
     lane_t off;
-    ts_t   ts;
-    logic  src_tdc;
-    ch_t   ch;
-    ver_t  ver;
-    logic  forced;
+    ts_t ts;
+    logic src_tdc;
+    ch_t ch;
+    ver_t ver;
+    logic forced;
     mode_e mode;
-    logic  negative;
-    run_t  run;  // run number when d was formed
+    logic negative;
+    run_t run;  // run number when d was formed
   } carry_t;
 
   // Fields of an accepted record, kept until its close
@@ -85,13 +85,13 @@ module ctdc_acq_write
   // LAYOUT
   // Copies of the derived values are one cycle late, which is harmless because the layout only
   // changes while acquisition is disabled.
-  logic [SegLog2W-1:0] seg_log2;
-  logic [SegLog2W-1:0] seg_log2_q;
-  fill_t               seg_words_q;
-  fill_t               seg_last_q;  // SEG_WORDS - 1
-  dist_t               seg_neg_q;  // -SEG_WORDS
-  slot_t               slot_mask_q;
-  fill_t               pre_words_q;  // ceil(PRE / 32)
+  logic  [SegLog2W-1:0] seg_log2;
+  logic  [SegLog2W-1:0] seg_log2_q;
+  fill_t                seg_words_q;
+  fill_t                seg_last_q;  // SEG_WORDS - 1
+  dist_t                seg_neg_q;  // -SEG_WORDS
+  slot_t                slot_mask_q;
+  fill_t                pre_words_q;  // ceil(PRE / 32)
 
   always_comb begin
     seg_log2 = layout_i.seg_log2;
@@ -165,13 +165,13 @@ module ctdc_acq_write
 
   // DISTANCE, LOW HALF
   // d = W - R0 with W of the cycle before the window register, split at the half word.
-  logic                 dist_a_valid_q;
-  carry_t               dist_a_q;
-  logic     [  HalfW:0] dist_a_low_q;  // [HalfW] is the borrow
-  logic     [HalfW-1:0] dist_a_newest_q;
-  logic     [HalfW-1:0] dist_a_r0_q;
-  dist_t                dist_a_last_q;  // N - 1 - DistAdvance
-  carry_t               carry_in;
+  logic               dist_a_valid_q;
+  carry_t             dist_a_q;
+  logic   [  HalfW:0] dist_a_low_q;  // [HalfW] is the borrow
+  logic   [HalfW-1:0] dist_a_newest_q;
+  logic   [HalfW-1:0] dist_a_r0_q;
+  dist_t              dist_a_last_q;  // N - 1 - DistAdvance
+  carry_t             carry_in;
 
   always_comb begin
     carry_in.ovf      = window_i.ovf;
@@ -276,21 +276,23 @@ module ctdc_acq_write
   logic     below;
   logic     above_fill;  // d > F before this cycle
   logic     at_seg;  // d >= SEG_WORDS
+  dist_t    seg_words_dist;
   logic     reach_fill;  // d >= F after this cycle
   logic     saturated;  // F after this cycle is SEG_WORDS
   logic     accept;
   logic     at_once;
   outcome_e outcome;
 
-  assign abort      = rec_set_q && !enable_i;
-  assign abandon    = rec_set_q && enable_i && !contiguous;
-  assign busy       = rec_set_q && !abandon;
-  assign broken     = run_q != judge_q.run || !contiguous;
-  assign below      = dist_q < seg_neg_q;
-  assign above_fill = dist_q > $signed({2'b00, fill_q});
-  assign at_seg     = dist_q >= $signed({2'b00, seg_words_q});
-  assign saturated  = contiguous && fill_q >= seg_last_q;
-  assign at_once    = remain_q <= dist_t'(0);
+  assign abort          = rec_set_q && !enable_i;
+  assign abandon        = rec_set_q && enable_i && !contiguous;
+  assign busy           = rec_set_q && !abandon;
+  assign broken         = run_q != judge_q.run || !contiguous;
+  assign seg_words_dist = dist_t'(seg_words_q);
+  assign below          = dist_q < seg_neg_q;
+  assign above_fill     = dist_q > $signed({2'b00, fill_q});
+  assign at_seg         = dist_q >= seg_words_dist;
+  assign saturated      = contiguous && fill_q >= seg_last_q;
+  assign at_once        = remain_q <= dist_t'(0);
 
   always_comb begin
     if (!info_i.valid) begin
@@ -325,12 +327,12 @@ module ctdc_acq_write
   assign accept = judge_valid_q && outcome == OutAccepted;
 
   // RECORD
-  logic                 close_count;
-  logic                 close_once;
-  rec_words_t           count_q;  // words still to write up to R1
-  record_t              record_q;
-  record_t              record_in;
-  seq_t                 seq_q;
+  logic       close_count;
+  logic       close_once;
+  rec_words_t count_q;  // words still to write up to R1
+  record_t    record_q;
+  record_t    record_in;
+  seq_t       seq_q;
 
   assign close_count = rec_set_q && enable_i && contiguous && count_q == rec_words_t'(1);
   assign close_once  = accept && at_once;
@@ -404,9 +406,9 @@ module ctdc_acq_write
 
   // MEMORY WRITE
   // The word of this cycle is written in the next one at its cycle's slot of the segment.
-  mem_write_t                mem_write_q;
-  word_t         [NumCh-1:0] mem_wdata_q;
-  addr_t                     seg_base;
+  mem_write_t             mem_write_q;
+  word_t      [NumCh-1:0] mem_wdata_q;
+  addr_t                  seg_base;
 
   assign seg_base = addr_t'(seg_i.fill_idx) << seg_log2_q;
 
@@ -463,6 +465,10 @@ module ctdc_acq_write
   end
 
   // ASSERTIONS
+  seg_idx_t written_seg;
+
+  assign written_seg = seg_idx_t'(mem_write_o.addr >> seg_log2_q);
+
   `CTDC_ASSERT(JudgeEveryTrigger_A, window_i.valid |-> ##3 judge_valid_q)
   `CTDC_ASSERT(OneEventPerTrigger_A, event_o.judged == $past(judge_valid_q))
   `CTDC_ASSERT(AcceptWithoutRecord_A, accept |-> !rec_set_q)
@@ -472,8 +478,7 @@ module ctdc_acq_write
   `CTDC_ASSERT(FillBound_A, fill_q <= seg_words_q)
   `CTDC_ASSERT(OneRecordEvent_A, $onehot0({close, abandon, abort}))
   `CTDC_ASSERT(WriteBank_A, mem_write_o.valid |-> mem_write_o.addr[0] == $past(info_i.cycle[0]))
-  `CTDC_ASSERT(WriteInSegment_A,
-               mem_write_o.valid |-> (mem_write_o.addr >> $past(seg_log2_q)) == addr_t'($past(seg_i.fill_idx)))
+  `CTDC_ASSERT(WriteInSegment_A, mem_write_o.valid |-> written_seg == $past(seg_i.fill_idx))
   `CTDC_ASSERT(AcceptRemain_A, accept && !at_once |-> remain_q <= dist_t'(2 * seg_words_q - 1))
   `CTDC_ASSERT_KNOWN(MemWriteKnown_A, mem_write_o)
   `CTDC_ASSERT_KNOWN(MemDataKnown_A, mem_write_o.valid ? mem_wdata_o : '0)
@@ -487,7 +492,7 @@ module ctdc_acq_write
   `CTDC_COVER(BusyAtClose_C, judge_valid_q && close_count)
   `CTDC_COVER(AbandonAtJudge_C, judge_valid_q && abandon)
   `CTDC_COVER(AcceptAhead_C, accept && dist_q < dist_t'(0))
-  `CTDC_COVER(LateAtBoundary_C, judge_valid_q && outcome == OutLate && dist_q == $signed({2'b00, seg_words_q}))
+  `CTDC_COVER(LateAtBoundary_C, judge_valid_q && outcome == OutLate && dist_q == seg_words_dist)
   `CTDC_COVER(Aborted_C, abort)
 
 endmodule

@@ -1,4 +1,4 @@
-// Unit testbench of the acquisition writer and segment ring against a cycle model of the acquisition rules.
+// Unit testbench of the acquisition writer and segment ring against a cycle model.
 module tb_ctdc_acq_write #(
     parameter int unsigned NumCh = 4
 );
@@ -104,7 +104,7 @@ module tb_ctdc_acq_write #(
   // Samples of one channel's word, a hash of its cycle
   function automatic word_t word_of(longint unsigned cycle, int ch);
     logic [WordW-1:0] bits;
-    longint unsigned  h;
+    longint unsigned h;
     h = cycle ^ (longint'(ch + 1) << 52) ^ 64'h9E37_79B9_7F4A_7C15;
     for (int k = 0; k < int'(WordW / 64); k++) begin
       h = h ^ (h >> 29);
@@ -152,7 +152,7 @@ module tb_ctdc_acq_write #(
     longint unsigned cycle;
   } item_t;
 
-  item_t           ahead[$];  // the item of this cycle first
+  item_t           ahead                                      [$];  // the item of this cycle first
   longint unsigned src_cycle;  // cycle of the next valid item
   bit              gen_prev_valid;
   longint unsigned gen_prev_cycle;
@@ -165,12 +165,14 @@ module tb_ctdc_acq_write #(
     end
     if (gap_left > 0) begin
       gap_left--;
-      it.valid = 1'b0;
-      it.cycle = rnd64() & CycMask;
+      it.valid  = 1'b0;
+      it.cycle  = rnd64() & CycMask;
       src_cycle = (src_cycle + 1) & CycMask;
     end else begin
       if (chance_pm(jump_pm)) begin
-        case (rnd_range(0, 4))
+        case (rnd_range(
+            0, 4
+        ))
           0: src_cycle = (src_cycle + longint'(rnd_range(1, 7))) & CycMask;
           1: src_cycle = (src_cycle - longint'(rnd_range(1, 7))) & CycMask;
           2: src_cycle = (CycMask + 1 - longint'(rnd_range(20, 400))) & CycMask;
@@ -195,7 +197,7 @@ module tb_ctdc_acq_write #(
   // close by the word R1, abandon, abort, the ring of segments, done and full.
   typedef struct {
     int              window_cycle;  // cycle the window register holds it, p + 4
-    bit              broken;  // a cycle from p + 4 on had no contiguous word
+    bit              broken;        // a cycle from p + 4 on had no contiguous word
     bit              ovf;
     bit              armed;
     longint unsigned r0;
@@ -210,7 +212,7 @@ module tb_ctdc_acq_write #(
     bit              negative;
   } trig_t;
 
-  trig_t           pending[$];
+  trig_t           pending                                                     [$];
   longint unsigned m_newest;
   int              m_fill;
   bit              m_fill_gap;  // F restarted by a gap or jump in this segment
@@ -317,8 +319,8 @@ module tb_ctdc_acq_write #(
       end
       for (int c = 0; c < int'(NumCh); c++) begin
         if (mem_wdata[c] !== word_of(exp_data_cycle, c)) begin
-          fail($sformatf("memory write data of channel %0d is not the word of cycle %0h", c,
-                         exp_data_cycle));
+          fail($sformatf(
+               "memory write data of channel %0d is not the word of cycle %0h", c, exp_data_cycle));
         end
       end
     end
@@ -328,8 +330,8 @@ module tb_ctdc_acq_write #(
 
     // State after the previous cycle
     if (seg_status.filling !== filling || write_status.filling !== filling) begin
-      fail($sformatf("filling %0b/%0b, expected %0b", seg_status.filling, write_status.filling,
-                     filling));
+      fail($sformatf(
+           "filling %0b/%0b, expected %0b", seg_status.filling, write_status.filling, filling));
     end
     // A layout change leaves the ring position modulo the new number of segments.
     if (seg_status.count !== seg_cnt_t'(m_count)
@@ -337,16 +339,22 @@ module tb_ctdc_acq_write #(
         || seg_status.reading !== m_reading || seg_status.done !== m_done
         || seg_status.full !== (m_count == m_num_seg)
         || seg_status.queued !== (m_count != 0 && !m_reading)) begin
-      fail($sformatf("ring %p, expected count %0d read %0d reading %0b done %0b", seg_status,
-                     m_count, m_read_idx, m_reading, m_done));
+      fail($sformatf(
+           "ring %p, expected count %0d read %0d reading %0b done %0b",
+           seg_status,
+           m_count,
+           m_read_idx,
+           m_reading,
+           m_done
+           ));
     end
     if (seg_status.fill_idx !== seg_idx_t'(fill_idx())) begin
       fail($sformatf("fill index %0d, expected %0d", seg_status.fill_idx, fill_idx()));
     end
     if (write_status.rec_set !== m_rec_set || write_status.fill !== fill_t'(filling ? m_fill : 0)
         || write_status.pre_full !== (filling && m_fill > m_pre_words)) begin
-      fail($sformatf("writer status %p, expected rec_set %0b F %0d", write_status, m_rec_set,
-                     m_fill));
+      fail($sformatf("writer status %p, expected rec_set %0b F %0d", write_status, m_rec_set, m_fill
+           ));
     end
 
     // Segment ring coverage
@@ -366,11 +374,11 @@ module tb_ctdc_acq_write #(
     exp_addr       = addr_t'(fill_idx() * m_seg_words + int'(it.cycle % longint'(m_seg_words)));
     exp_data_cycle = it.cycle;
 
-    rec_before = m_rec_set;
-    close_now  = 1'b0;
-    abandon    = 1'b0;
-    abort      = 1'b0;
-    fill_before = m_fill;
+    rec_before     = m_rec_set;
+    close_now      = 1'b0;
+    abandon        = 1'b0;
+    abort          = 1'b0;
+    fill_before    = m_fill;
     if (filling) begin
       if (!it.valid) begin
         m_fill = 0;
@@ -414,9 +422,9 @@ module tb_ctdc_acq_write #(
     judged  = 1'b0;
     outcome = OutAccepted;
     if (pending.size() > 0 && pending[0].window_cycle + 3 == cycle) begin
-      t       = pending.pop_front();
-      judged  = 1'b1;
-      d       = distance(m_newest, t.r0);
+      t      = pending.pop_front();
+      judged = 1'b1;
+      d      = distance(m_newest, t.r0);
       if (t.ovf) begin
         outcome = OutOverflow;
       end else if (!t.armed || !filling) begin
@@ -496,8 +504,8 @@ module tb_ctdc_acq_write #(
       fail($sformatf("close %0b header write %0b, expected %0b", close, hdr_we, close_now));
     end else if (close_now) begin
       if (hdr_idx !== seg_idx_t'(fill_idx()) || hdr !== close_hdr) begin
-        fail($sformatf("header %p at %0d, expected %p at %0d", hdr, hdr_idx, close_hdr,
-                       fill_idx()));
+        fail($sformatf("header %p at %0d, expected %p at %0d", hdr, hdr_idx, close_hdr, fill_idx()
+             ));
       end
     end
     if (close_now) begin
@@ -553,18 +561,20 @@ module tb_ctdc_acq_write #(
   endfunction
 
   // CYCLE
-  bit              en_v;
-  bit              start_v;
-  bit              clear_v;
-  bit              en_hist[4];  // ENABLE of the last cycles, [1] the cycle before
-  int              ahead_words;  // cycles the trigger generator aims ahead
+  bit en_v;
+  bit start_v;
+  bit clear_v;
+  bit en_hist[4];  // ENABLE of the last cycles, [1] the cycle before
+  int ahead_words;  // cycles the trigger generator aims ahead
 
   // Distance for a new trigger judged three cycles on, aimed at the interesting values.
   function automatic longint signed pick_distance(int words, int fill_after, int fill_pre,
                                                   bit aim_pre);
     int sw;
     sw = m_seg_words;
-    case (aim_pre ? 2 : rnd_range(0, 13))
+    case (aim_pre ? 2 : rnd_range(
+        0, 13
+    ))
       0, 1:    return longint'(fill_after) - longint'(rnd_range(0, 1));
       2:       return longint'(fill_pre) - longint'(rnd_range(0, 1));
       3:       return -longint'(sw) - longint'(rnd_range(0, 1));
@@ -610,22 +620,22 @@ module tb_ctdc_acq_write #(
       end
     end
 
-    w          = '0;
-    w.valid    = 1'b1;
-    w.ovf      = chance_pm(30);
-    w.armed    = en_hist[2] ? !chance_pm(10) : chance_pm(20);
-    w.off      = lane_t'(chance_pm(300) ? 0 : rnd_range(1, 31));
-    rec_words  = int'(layout.rec) / 32;
-    w.words    = rec_words_t'(rec_words + (w.off != 0));
-    d          = pick_distance(int'(w.words), fill, fill_pre, aim_pre);
-    w.r0       = cyc_t'((newest - longint'(d)) & CycMask);
-    w.ts       = {rnd(), rnd(), rnd()};
-    w.src_tdc  = rnd() [0];
-    w.ch       = rnd();
-    w.ver      = rnd();
-    w.forced   = rnd() [0];
-    w.mode     = mode_e'(rnd() % 4);
-    w.negative = rnd() [0];
+    w              = '0;
+    w.valid        = 1'b1;
+    w.ovf          = chance_pm(30);
+    w.armed        = en_hist[2] ? !chance_pm(10) : chance_pm(20);
+    w.off          = lane_t'(chance_pm(300) ? 0 : rnd_range(1, 31));
+    rec_words      = int'(layout.rec) / 32;
+    w.words        = rec_words_t'(rec_words + (w.off != 0));
+    d              = pick_distance(int'(w.words), fill, fill_pre, aim_pre);
+    w.r0           = cyc_t'((newest - longint'(d)) & CycMask);
+    w.ts           = {rnd(), rnd(), rnd()};
+    w.src_tdc      = rnd() [0];
+    w.ch           = rnd();
+    w.ver          = rnd();
+    w.forced       = rnd() [0];
+    w.mode         = mode_e'(rnd() % 4);
+    w.negative     = rnd() [0];
 
     t.window_cycle = cycle;
     t.broken       = 1'b0;
@@ -660,7 +670,7 @@ module tb_ctdc_acq_write #(
 
     // Readout
     rstart = 1'b0;
-    rfree  = 1'b0;
+    rfree = 1'b0;
     if (m_reading) begin
       if (read_timer == 0) begin
         rfree = 1'b1;
@@ -687,8 +697,8 @@ module tb_ctdc_acq_write #(
 
     // Triggers: random, and aimed at the cycle of a countdown close
     // and at a gap in the judging cycle after a long run
-    aim_close = m_rec_set && ahead[3].valid && ahead[3].cycle == m_r1 && chance_pm(500);
-    aim_gap   = !ahead[3].valid && ahead[2].valid && m_fill + 3 >= m_seg_words && chance_pm(500);
+    aim_close  = m_rec_set && ahead[3].valid && ahead[3].cycle == m_r1 && chance_pm(500);
+    aim_gap    = !ahead[3].valid && ahead[2].valid && m_fill + 3 >= m_seg_words && chance_pm(500);
     if (aim_close || aim_gap || chance_pm(trig_pm)) begin
       window = make_trigger(aim_gap);
     end else begin
@@ -740,7 +750,7 @@ module tb_ctdc_acq_write #(
     int rec;
     int pre;
     int drop;
-    sw = 1 << seg_log2;
+    sw   = 1 << seg_log2;
 
     // Quiesce: ENABLE low, finish the packet in flight, then clear or drain
     en_v = 1'b0;
@@ -764,7 +774,9 @@ module tb_ctdc_acq_write #(
 
     // Layout
     rec = max_rec ? (sw - 1) * 32 : 32 * rnd_range(1, sw - 1);
-    case (rnd_range(0, 3))
+    case (rnd_range(
+        0, 3
+    ))
       0:       pre = 0;
       1:       pre = rec;
       2:       pre = 32 * rnd_range(0, rec / 32);
@@ -806,7 +818,7 @@ module tb_ctdc_acq_write #(
   // RUN
   int unsigned seed;
   int          phase_count;
-  string       required[$];
+  string       required    [$];
   int          missing;
 
   initial begin
@@ -818,52 +830,52 @@ module tb_ctdc_acq_write #(
     end
     $display("tb_ctdc_acq_write NumCh %0d seed %0d", NumCh, seed);
 
-    errors         = 0;
-    checks         = 0;
-    cycle          = 0;
-    rst_n          = 1'b0;
-    info           = '0;
-    word           = '0;
-    window         = '0;
-    enable         = 1'b0;
-    clear          = 1'b0;
-    start          = 1'b0;
-    read_start     = 1'b0;
-    read_free      = 1'b0;
-    layout         = '0;
+    errors          = 0;
+    checks          = 0;
+    cycle           = 0;
+    rst_n           = 1'b0;
+    info            = '0;
+    word            = '0;
+    window          = '0;
+    enable          = 1'b0;
+    clear           = 1'b0;
+    start           = 1'b0;
+    read_start      = 1'b0;
+    read_free       = 1'b0;
+    layout          = '0;
     layout.seg_log2 = SegLog2Reset;
-    layout.rec     = RecReset;
-    en_v           = 1'b0;
-    start_v        = 1'b0;
-    clear_v        = 1'b0;
-    rd_hold        = 1'b0;
-    en_hist        = '{default: 1'b0};
-    gap_pm         = 5;
-    jump_pm        = 2;
-    trig_pm        = 50;
-    drop_pm        = 0;
-    read_pm        = 300;
-    read_hold_max  = 8;
-    read_timer     = 0;
-    src_cycle      = rnd64() & CycMask;
-    gen_prev_valid = 1'b0;
-    gen_prev_cycle = 0;
-    gap_left       = 0;
+    layout.rec      = RecReset;
+    en_v            = 1'b0;
+    start_v         = 1'b0;
+    clear_v         = 1'b0;
+    rd_hold         = 1'b0;
+    en_hist         = '{default: 1'b0};
+    gap_pm          = 5;
+    jump_pm         = 2;
+    trig_pm         = 50;
+    drop_pm         = 0;
+    read_pm         = 300;
+    read_hold_max   = 8;
+    read_timer      = 0;
+    src_cycle       = rnd64() & CycMask;
+    gen_prev_valid  = 1'b0;
+    gen_prev_cycle  = 0;
+    gap_left        = 0;
 
     // Model state after reset
-    m_newest    = 0;
-    m_fill      = 0;
-    m_fill_gap  = 1'b0;
-    m_rec_set   = 1'b0;
-    m_seq       = 0;
-    m_read_idx  = 0;
-    m_count     = 0;
-    m_reading   = 1'b0;
-    m_tally     = 0;
-    m_done      = 1'b0;
+    m_newest        = 0;
+    m_fill          = 0;
+    m_fill_gap      = 1'b0;
+    m_rec_set       = 1'b0;
+    m_seq           = 0;
+    m_read_idx      = 0;
+    m_count         = 0;
+    m_reading       = 1'b0;
+    m_tally         = 0;
+    m_done          = 1'b0;
     set_layout(int'(SegLog2Reset), 0, int'(RecReset), 0);
-    exp_write   = 1'b0;
-    exp_event   = '0;
+    exp_write = 1'b0;
+    exp_event = '0;
 
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -884,18 +896,51 @@ module tb_ctdc_acq_write #(
     end
 
     // COVERAGE
-    required = '{"outcome_accepted", "outcome_busy", "outcome_early", "outcome_late",
-                 "outcome_range", "outcome_full", "outcome_overflow", "outcome_broken",
-                 "early_edge_below", "early_edge_at", "late_edge_below", "late_edge_at",
-                 "judging_word_counts", "edge_no_write_early", "edge_no_write_late",
-                 "range_edge_in", "range_edge_out", "close_at_once", "close_at_once_full_segment",
-                 "busy_at_close", "abandon_gap", "abandon_jump", "abandon_at_judgement",
-                 "broken_before_judgement", "broken_gap_at_judgement", "broken_jump_at_judgement",
-                 "early_after_gap", "accept_after_gap", "accept_ahead", "aborted",
-                 "memory_full", "full_then_free", "close_and_free", "done_reached",
-                 "clear_with_queued", "record_across_cycle_wrap", "close_seg_log2_3",
-                 "close_seg_log2_4", "close_seg_log2_5", "close_seg_log2_6", "close_seg_log2_7",
-                 "close_seg_log2_8", "close_seg_log2_9"};
+    required = '{
+        "outcome_accepted",
+        "outcome_busy",
+        "outcome_early",
+        "outcome_late",
+        "outcome_range",
+        "outcome_full",
+        "outcome_overflow",
+        "outcome_broken",
+        "early_edge_below",
+        "early_edge_at",
+        "late_edge_below",
+        "late_edge_at",
+        "judging_word_counts",
+        "edge_no_write_early",
+        "edge_no_write_late",
+        "range_edge_in",
+        "range_edge_out",
+        "close_at_once",
+        "close_at_once_full_segment",
+        "busy_at_close",
+        "abandon_gap",
+        "abandon_jump",
+        "abandon_at_judgement",
+        "broken_before_judgement",
+        "broken_gap_at_judgement",
+        "broken_jump_at_judgement",
+        "early_after_gap",
+        "accept_after_gap",
+        "accept_ahead",
+        "aborted",
+        "memory_full",
+        "full_then_free",
+        "close_and_free",
+        "done_reached",
+        "clear_with_queued",
+        "record_across_cycle_wrap",
+        "close_seg_log2_3",
+        "close_seg_log2_4",
+        "close_seg_log2_5",
+        "close_seg_log2_6",
+        "close_seg_log2_7",
+        "close_seg_log2_8",
+        "close_seg_log2_9"
+    };
     missing = 0;
     foreach (required[k]) begin
       if (!cov.exists(required[k])) begin
