@@ -112,8 +112,9 @@ A word presented in cycle q is at the writer's input in cycle q + 2 + DELAY,
 with its valid and cycle, so gaps and jumps reach the writer as they were
 presented. After reset, only words presented in cycle 0 or later reach the
 writer. After a write of DELAY whose setup phase is in cycle n, only words
-presented in cycle n + 1 or later do. The cycles in between reach the writer as
-gaps. We call the cycle in which a word is at the writer's input its writer
+presented in cycle n + 1 or later do, except that the writer's word of cycle
+n + 1 still comes from the old delay. The cycles in between reach the writer
+as gaps. We call the cycle in which a word is at the writer's input its writer
 cycle.
 
 Triggers reach the controller later than their words: an engine record 15
@@ -148,6 +149,8 @@ Each segment is free, filling (owned by the writer, at most one), complete
 (queued for readout) or reading (being sent, at most one). Segments are used
 in index order as a ring: the filling segment is always the one after the
 complete and reading ones, starting from segment 0 after reset and CLEAR.
+When SEG_LOG2 is written, the ring goes on at the next segment's index modulo
+the new number of segments.
 
 Writer
 ~~~~~~
@@ -309,8 +312,9 @@ cycles except for
 * at most 3 idle cycles between the header beat and the first data beat,
 * at most 2 idle cycles between the last beat of one channel and the first beat
   of the next,
-* at most one further idle cycle for each gap of odd length or odd cycle jump in
-  the words written during the packet.
+* at most one further idle cycle for each break in the alternation of the
+  written bank during the packet (a gap or jump after which the written word's
+  cycle parity no longer follows the clock's).
 
 The idle cycles come from the header read, the extra stored word when off is
 not 0, and the bank phase: a read of the acquisition memory waits while the
