@@ -149,7 +149,7 @@ Each segment is free, filling (owned by the writer, at most one), complete
 (queued for readout) or reading (being sent, at most one). Segments are used
 in index order as a ring: the filling segment is always the one after the
 complete and reading ones, starting from segment 0 after reset and CLEAR.
-When SEG_LOG2 is written, the ring goes on at the next segment's index modulo
+When SEG_LOG2 is written, the ring goes on at its present index modulo
 the new number of segments.
 
 Writer
