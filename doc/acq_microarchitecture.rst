@@ -92,10 +92,10 @@ registered a cycle ahead, so the input stage only compares 48 bits.
 A free-running 7-bit entry pointer writes the words of each channel into two
 64 x 256 one-port banks, alternating with the pointer's bit 0, and valid,
 contiguous and cycle into one 128-entry register file. An entry written in
-cycle x is read DELAY - 1 cycles later for an odd DELAY, so from the other
-bank, and its read data are the output. For an even DELAY the entry is read
-one cycle later still, which is again the other bank, and one register stage
-follows. DELAY = 0 takes the input register through that same register. Gap
+cycle x is read in cycle x + DELAY for an odd DELAY, so from the other bank,
+and its read data are the output. For an even DELAY the entry is read a cycle
+earlier, in x + DELAY - 1, which is again the other bank, and one register
+stage follows. DELAY = 0 takes the input register through that same register. Gap
 entries are not written into the word banks.
 
 The RAMs are not reset. A priming counter, cleared by reset and by the DELAY
