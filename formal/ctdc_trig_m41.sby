@@ -1,0 +1,58 @@
+[tasks]
+front
+miter
+
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+front: read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_trig_pkg.sv rtl/ctdc_trig_prefix.sv rtl/ctdc_trig_front.sv ctdc_trig_m41_front_formal.sv --top ctdc_trig_m41_front_formal
+front: prep -top ctdc_trig_m41_front_formal
+miter: read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_trig_pkg.sv rtl/ctdc_trig_prefix.sv rtl/ctdc_trig_width.sv ctdc_trig_width_m41.sv ctdc_trig_m41_formal.sv --top ctdc_trig_m41_formal
+miter: prep -top ctdc_trig_m41_formal
+
+[files]
+rtl/include/ctdc_assert.svh ../rtl/include/ctdc_assert.svh
+rtl/ctdc_pkg.sv ../rtl/ctdc_pkg.sv
+rtl/ctdc_trig_pkg.sv ../rtl/ctdc_trig_pkg.sv
+rtl/ctdc_trig_prefix.sv ../rtl/ctdc_trig_prefix.sv
+rtl/ctdc_trig_front.sv ../rtl/ctdc_trig_front.sv
+rtl/ctdc_trig_width.sv ../rtl/ctdc_trig_width.sv
+ctdc_trig_m41_front_formal.sv
+ctdc_trig_m41_formal.sv
+
+# MUTANT COPY
+# Row M41 of the mutant table is applied to a copy of the width unit, whose module is renamed so
+# that both copies elaborate side by side. The row's old text must be on its line, or on exactly
+# one other line when the line has moved.
+--pycode-begin--
+import os
+import re
+root = os.path.dirname(os.path.dirname(os.path.abspath(sbyfile)))
+row = None
+for text in open(os.path.join(root, "dv/mutants/mutants.tsv")):
+    fields = text.rstrip("\n").split("\t")
+    if not text.startswith("#") and fields[0] == "M41":
+        row = fields
+if row is None:
+    raise SystemExit("M41: no such row")
+path, line, old, new = row[2], int(row[3]), row[5], row[6]
+lines = open(os.path.join(root, path)).read().split("\n")
+if line > len(lines) or old not in lines[line - 1]:
+    found = [n for n, text in enumerate(lines, 1) if old in text]
+    if len(found) != 1:
+        raise SystemExit(f"M41: '{old}' not on {path}:{line}")
+    line = found[0]
+lines[line - 1] = lines[line - 1].replace(old, new, 1)
+heads = [n for n, text in enumerate(lines) if text == "module ctdc_trig_width"]
+if len(heads) != 1 or any(re.match(r"^\s*\[.*\]\s*$", text) for text in lines):
+    raise SystemExit(f"M41: {path} cannot be copied into the proof")
+lines[heads[0]] = "module ctdc_trig_width_m41"
+output("[file ctdc_trig_width_m41.sv]")
+for text in lines:
+    output(text)
+--pycode-end--
