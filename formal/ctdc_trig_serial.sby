@@ -11,8 +11,8 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-~history: read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_trig_pkg.sv rtl/ctdc_trig_serial.sv ctdc_trig_serial_checks_formal.sv ctdc_trig_serial_formal.sv --top ctdc_trig_serial_formal
-history: read_slang -D CTDC_SERIAL_HISTORY -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_trig_pkg.sv rtl/ctdc_trig_serial.sv ctdc_trig_serial_checks_formal.sv ctdc_trig_serial_formal.sv --top ctdc_trig_serial_formal
+~history: read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_trig_pkg.sv rtl/ctdc_trig_serial.sv ctdc_trig_serial_checks.sv ctdc_trig_serial_formal.sv --top ctdc_trig_serial_formal
+history: read_slang -D CTDC_SERIAL_HISTORY -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_trig_pkg.sv rtl/ctdc_trig_serial.sv ctdc_trig_serial_checks.sv ctdc_trig_serial_formal.sv --top ctdc_trig_serial_formal
 flatten
 compact: cutpoint w:u_dut.below w:u_dut.total
 history: cutpoint w:u_dut.slot_bit_q w:u_dut.slot_lane_q w:u_dut.slots_q
@@ -36,5 +36,5 @@ rtl/include/ctdc_assert.svh ../rtl/include/ctdc_assert.svh
 rtl/ctdc_pkg.sv ../rtl/ctdc_pkg.sv
 rtl/ctdc_trig_pkg.sv ../rtl/ctdc_trig_pkg.sv
 rtl/ctdc_trig_serial.sv ../rtl/ctdc_trig_serial.sv
-ctdc_trig_serial_checks_formal.sv
+ctdc_trig_serial_checks.sv
 ctdc_trig_serial_formal.sv
