@@ -389,6 +389,19 @@ M25 rtl/ctdc_regs.sv    default of ``sel_active`` 1               sat
   only used while ``v_valid_i`` is high, which never happens in the cycle
   after a reset.
 
+The trigger engine's M41 (reset value of the negative runt flag in
+``ctdc_trig_width``) is proved equivalent by a SymbiYosys miter rather than by
+eqy, because eqy could not split the duplicated 32-lane width datapath.
+``formal/ctdc_trig_m41.sby`` builds the mutant copy of the file at run time
+from the row of the mutant table, renames its module and runs both copies on
+the same inputs. The proof assumes two facts of the front, that the first
+valid word after reset is a restart and that invalid words carry no crossing,
+and ``ctdc_trig_m41_front`` proves both on ``ctdc_trig_front``. Its induction
+support is that every register pair is equal, and the flag pair from the
+first restart on. Without the restart assumption a bounded run finds a
+difference in step 4, and a cover run reaches a runt flag in step 4 with the
+assumptions in place.
+
 Results
 -------
 
@@ -428,46 +441,72 @@ Trigger engine
 We prove the main properties of the digital trigger engine on its units, each
 with a harness in ``formal/`` that instantiates the real RTL, keeps a small
 model of its own and states the properties as immediate assertions. Every proof is a
-k-induction with smtbmc and yices, run by ``scripts/formal.sh`` like the proofs
+k-induction with smtbmc, yices for the first five and bitwuzla for the serial
+and M41 proofs, run by ``scripts/formal.sh`` like the proofs
 above. The harnesses read ``rtl/ctdc_trig_pkg.sv`` for widths, stage numbers
 and the reset values of the register map, and nothing else of the design.
 
-========================= ============================================================ ===== ====================== =====
-Proof                     Properties                                                   Depth Size                   Time
-========================= ============================================================ ===== ====================== =====
-``ctdc_trig_prefix``      every output lane equals the lane-by-lane loop, for every    1     32 lanes, 1-bit value  2 s
-                          decision, value and carry
-``ctdc_trig_front``       states, rises and falls of levels A, B and C equal the       2     32 lanes, NumCh = 2    19 s
-                          sequential hysteresis comparator, for every word, level
-                          setting and carried state, with the restart rule
-\                         the source word is the one the active set selects            2     32 lanes, NumCh = 2    19 s
-``ctdc_trig_accept``      two triggers at least max(HOLDOFF, 64) samples apart,        3     full widths            6 s
-                          counted as 32 x words + lane difference, unless a marked
-                          word or ENABLE low came between
-\                         a real winner sits on the earliest unblocked flag of the     3     full widths            6 s
-                          mode in its word
-\                         a forced winner sits on lane 0 of a valid word that no       3     full widths            6 s
-                          lane of which is blocked and that has no flag
-\                         no second single-mode trigger without ARM, ENABLE rising or  3     full widths            6 s
-                          an APPLY that arms
-``ctdc_trig_latency``     a winner only for a valid word, carrying the cycle of that   3     NumCh = 2, free        6 s
-                          word's input cycle, 6 cycles later                                 qualifier flags
-\                         exactly one record per winner, 8 cycles after it, and no     3     NumCh = 2              6 s
-                          record without one
-\                         the record holds the word of input cycle w in cycle w + 14,  3     NumCh = 2              6 s
-                          with the winner's seq, mode and forced flag, a forced ts of
-                          cycle x 2^24 and a real ts whose cycle part is the word's
-                          cycle or one less
-``ctdc_trig_ts``          a winner's sample interval lies above the one before it,     3     full widths            168 s
-                          unless a marked word was judged between them
-\                         a real record's ts lies in [c x 2^24 + (i - 1) x 2^19,       3     full widths            168 s
-                          c x 2^24 + i x 2^19] of its winner, a forced one is
-                          c x 2^24
-\                         a record's ts is greater than the previous record's,         3     full widths            168 s
-                          unless a marked word was judged between their winners
-========================= ============================================================ ===== ====================== =====
+============================== ============================================================ ===== ====================== =====
+Proof                          Properties                                                   Depth Size                   Time
+============================== ============================================================ ===== ====================== =====
+``ctdc_trig_prefix``           every output lane equals the lane-by-lane loop, for every    1     32 lanes, 1-bit value  2 s
+                               decision, value and carry
+``ctdc_trig_front``            states, rises and falls of levels A, B and C equal the       2     32 lanes, NumCh = 2    19 s
+                               sequential hysteresis comparator, for every word, level
+                               setting and carried state, with the restart rule
+\                              the source word is the one the active set selects            2     32 lanes, NumCh = 2    19 s
+``ctdc_trig_accept``           two triggers at least max(HOLDOFF, 64) samples apart,        3     full widths            6 s
+                               counted as 32 x words + lane difference, unless a marked
+                               word or ENABLE low came between
+\                              a real winner sits on the earliest unblocked flag of the     3     full widths            6 s
+                               mode in its word
+\                              a forced winner sits on lane 0 of a valid word that no       3     full widths            6 s
+                               lane of which is blocked and that has no flag
+\                              no second single-mode trigger without ARM, ENABLE rising or  3     full widths            6 s
+                               an APPLY that arms
+``ctdc_trig_latency``          a winner only for a valid word, carrying the cycle of that   3     NumCh = 2, free        6 s
+                               word's input cycle, 6 cycles later                                 qualifier flags
+\                              exactly one record per winner, 8 cycles after it, and no     3     NumCh = 2              6 s
+                               record without one
+\                              the record holds the word of input cycle w in cycle w + 14,  3     NumCh = 2              6 s
+                               with the winner's seq, mode and forced flag, a forced ts of
+                               cycle x 2^24 and a real ts whose cycle part is the word's
+                               cycle or one less
+``ctdc_trig_serial_count``     the unit's clock flags follow the front and the settings,    1     32 lanes, 64-bit       31 s
+                               and its prefix counts equal a count that adds one lane at a        pattern
+                               time, with at most 16 crossings a word
+``ctdc_trig_serial_compact``   the slot register holds the clock crossings in lane order    1     32 lanes               21 s
+                               (bits, lanes and count), with the prefix count cut and
+                               assumed
+``ctdc_trig_serial_history``   with free slots (at most 16), the history, bit count, slot   1     64-bit pattern         9 s
+                               matches and lane flags equal a sequential 64-bit shift
+``ctdc_trig_m41_front``        the first valid word after reset is a restart, and invalid   1     NumCh = 2              2 s
+                               words carry no crossing
+``ctdc_trig_m41_miter``        ``ctdc_trig_width`` and its M41 copy give the same outputs   1     full widths            15 s
+                               under the two front facts
+``ctdc_trig_ts``               a winner's sample interval lies above the one before it,     3     full widths            168 s
+                               unless a marked word was judged between them
+\                              a real record's ts lies in [c x 2^24 + (i - 1) x 2^19,       3     full widths            168 s
+                               c x 2^24 + i x 2^19] of its winner, a forced one is
+                               c x 2^24
+\                              a record's ts is greater than the previous record's,         3     full widths            168 s
+                               unless a marked word was judged between their winners
+============================== ============================================================ ===== ====================== =====
 
-Times are those of the full ``scripts/formal.sh`` run given below.
+Times are those of the full ``scripts/formal.sh`` run given below, except the
+serial and M41 proofs, which were timed in a run of their two files alone
+under a load average of about 17. Each serial proof was also run against
+planted faults in copies of the unit (a wrong start lane in the scatter, a
+prefix count off by one at lane 29, a history window off by one, a wrong lane
+in the lane map, the clock slopes swapped, and mutants M43 and M44), and each
+fault failed the proof that covers it.
+
+The serial proof is split in three at the unit's own registers. Proved in one
+piece, the compaction had not finished after 4.5 minutes with bitwuzla, and
+the history took 85 s with yices against 9 s with bitwuzla. The checks of all
+three parts also run in simulation from ``formal/ctdc_trig_serial_checks.sv``,
+which is bound into ``ctdc_trig_serial`` in the serial unit testbench and the
+engine testbench.
 
 The front proof works on the input register. It keeps its own copy of the
 input register, the restart rule and the settings copy, and checks that the
@@ -527,6 +566,10 @@ ts                         The cycle of the front output steps by one every cycl
 ts                         A real winner's samples lie on either side of its level (x[i-1]  The crossing the front reports, asserted at the
                            < T <= x[i] rising, x[i] < T - H <= x[i-1] falling)              interpolation as ``RiseRange_A``, ``FallRange_A``
 ts                         Marks are restarts, at least 9 words apart                       As for accept
+serial_compact             The prefix counts equal the lane-by-lane count                   Proved by serial_count (``ClockCount_A``)
+serial_history             At most 16 slots a word, in any order of bits (``SlotCount_M``)  Proved by serial_compact (``SlotCount_A``)
+m41_miter                  First valid word after reset a restart, no crossing on an        Proved by m41_front on ``ctdc_trig_front``
+                           invalid word
 ========================== ================================================================ ==================================================
 
 ARM, FORCE, ENABLE, the active set, the ADC words and cycles, the width and
@@ -583,17 +626,6 @@ on R[d] and leaves it as a ROM.
 Not proved
 ~~~~~~~~~~
 
-* Serial history and match flags against a shift register fed one clock lane
-  at a time. A harness that compares the unit's history, bit count and match
-  flags with a 64-bit shift over the 32 lanes, with the settings copy and
-  ``need_q`` tied to the mask, did not finish in 200 to 240 s with yices at
-  depth 4, with and without support that ties the slot register to the
-  sequential compaction of the clock lanes, nor in 280 s with abc pdr. At
-  depth 4 even the base case did not finish in 200 s. Split at the slot
-  register (the compaction checked on the front's lanes, the shift run over
-  the unit's slots), it did not finish in 150 s at depth 3 either. The unit
-  testbench (``unit_trig_serial``) compares the flags with such a model in
-  simulation.
 * The front and the latency at NumCh = 4. Only the source selects depend on
   NumCh.
 
