@@ -15,33 +15,29 @@ module tb_ctdc
   localparam logic [31:0] SpecId = 32'h4354_0100;  // ID: block code "CT", version 1.0
 
   // CLOCK, RESET AND CYCLE NUMBER
-  logic   clk = 1'b0;
-  logic   rst_ni;
-  longint cyc = -1;  // cycle ending at the current edge, -1 in reset
-  int     high_edges;
+  logic   clk;
+  logic   rst_n;
+  longint cyc;  // cycle ending at the current edge, -1 in reset
   longint edge_count = 0;
   longint max_cycles;
 
-  always #(TRefFs / 2) clk = ~clk;
+  ctdc_tb_clock #(
+      .PeriodFs(TRefFs)
+  ) u_clock (
+      .clk_o  (clk),
+      .rst_no (rst_n),
+      .cycle_o(cyc)
+  );
 
-  // Reset falls before the first edge, so the asynchronous reset of every flop sees an edge.
-  initial begin
-    rst_ni = 1'b1;
-    #(TRefFs / 4);
-    rst_ni = 1'b0;
-  end
+  // The reset tests set rst_ni and wait on high_edges, so the clock module follows the one and
+  // gives the other. The loop is an initial block because Verilator runs an always block once at
+  // time 0, which would pull the reset low before a quarter period.
+  logic rst_ni = 1'b0;
+  int   high_edges;
 
-  // Cycle 0 starts at the second rising edge that sees rst_ni high.
-  always @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      high_edges <= 0;
-      cyc <= -1;
-    end else begin
-      if (high_edges < 2) high_edges <= high_edges + 1;
-      if (high_edges == 1) cyc <= 0;
-      else if (high_edges == 2) cyc <= cyc + 1;
-    end
-  end
+  initial forever @(rst_ni) u_clock.drive_reset(rst_ni);
+
+  assign high_edges = u_clock.high_edges;
 
   // DUT
   logic       [     NumCh-1:0] trig_arm;
@@ -75,7 +71,7 @@ module tb_ctdc
       .NumEng(NumEng)
   ) u_dut (
       .clk_i        (clk),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .trig_arm_o   (trig_arm),
       .cal_arm_o    (cal_arm),
       .tag_o        (tag),
@@ -107,7 +103,7 @@ module tb_ctdc
       .NumCh(NumCh)
   ) u_macro (
       .clk_i       (clk),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .cycle_i     (cyc),
       .trig_arm_i  (trig_arm),
       .cal_arm_i   (cal_arm),
@@ -142,7 +138,7 @@ module tb_ctdc
 
   ctdc_axis_sink u_axis (
       .clk_i   (clk),
-      .rst_ni  (rst_ni),
+      .rst_ni  (rst_n),
       .cycle_i (cyc),
       .tvalid_i(axis_tvalid),
       .tready_o(axis_tready),
@@ -155,7 +151,7 @@ module tb_ctdc
       .FifoDepth(FifoRecords)
   ) u_sb (
       .clk_i        (clk),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .cycle_i      (cyc),
       .macro_res_i  (macro_res),
       .truth_i      (truth),

@@ -11,33 +11,29 @@ module tb_ctdc_trig
   localparam longint SampleFs = TRefFs / Lanes;
 
   // CLOCK, RESET AND CYCLE NUMBER
-  logic   clk = 1'b0;
-  logic   rst_ni;
-  longint cyc = -1;  // cycle ending at the current edge, -1 in reset
-  int     high_edges;
+  logic   clk;
+  logic   rst_n;
+  longint cyc;  // cycle ending at the current edge, -1 in reset
   longint edge_count = 0;
   longint max_cycles;
 
-  always #(TRefFs / 2) clk = ~clk;
+  ctdc_tb_clock #(
+      .PeriodFs(TRefFs)
+  ) u_clock (
+      .clk_o  (clk),
+      .rst_no (rst_n),
+      .cycle_o(cyc)
+  );
 
-  // Reset falls before the first edge, so the asynchronous reset of every flop sees an edge.
-  initial begin
-    rst_ni = 1'b1;
-    #(TRefFs / 4);
-    rst_ni = 1'b0;
-  end
+  // The reset tests set rst_ni and wait on high_edges, so the clock module follows the one and
+  // gives the other. The loop is an initial block because Verilator runs an always block once at
+  // time 0, which would pull the reset low before a quarter period.
+  logic rst_ni = 1'b0;
+  int   high_edges;
 
-  // Cycle 0 starts at the second rising edge that sees rst_ni high.
-  always @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      high_edges <= 0;
-      cyc <= -1;
-    end else begin
-      if (high_edges < 2) high_edges <= high_edges + 1;
-      if (high_edges == 1) cyc <= 0;
-      else if (high_edges == 2) cyc <= cyc + 1;
-    end
-  end
+  initial forever @(rst_ni) u_clock.drive_reset(rst_ni);
+
+  assign high_edges = u_clock.high_edges;
 
   // DUT
   logic                                  adc_valid;
@@ -60,7 +56,7 @@ module tb_ctdc_trig
       .NumCh(NumCh)
   ) u_dut (
       .clk_i      (clk),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .adc_valid_i(adc_valid),
       .adc_cycle_i(adc_cycle),
       .adc_word_i (adc_word),
@@ -107,7 +103,7 @@ module tb_ctdc_trig
       .NumCh(NumCh)
   ) u_sb (
       .clk_i      (clk),
-      .rst_ni     (rst_ni),
+      .rst_ni     (rst_n),
       .cycle_i    (cyc),
       .adc_valid_i(adc_valid),
       .adc_cycle_i(adc_cycle),
@@ -387,7 +383,7 @@ module tb_ctdc_trig
       drain();
       dump_close();
     end
-    if (rst_ni && cyc >= 0) enable(1'b0);
+    if (rst_n && cyc >= 0) enable(1'b0);
     drain();
     if (numpy_check) dump_check();
     tb_finish();

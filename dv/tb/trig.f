@@ -5,4 +5,5 @@ dv/tb/ctdc_trig_ref_pkg.sv
 dv/tb/ctdc_trig_adc_bfm.sv
 dv/tb/ctdc_apb_bfm.sv
 dv/tb/ctdc_trig_scoreboard.sv
+dv/tb/ctdc_tb_clock.sv
 dv/tb/tb_ctdc_trig.sv
