@@ -307,20 +307,20 @@ beat of the packet before it was accepted, or after RD_ENABLE is set (from the
 write's cycle n + 2).
 
 Inside a packet, with TREADY high, beats follow each other in consecutive
-cycles except for
+cycles except for at most 3 + 2 x (M - 1) idle cycles in all, where M is the
+number of channels in the packet's mask, plus at most one for each break in
+the alternation of the written bank during the packet (a gap or jump after
+which the written word's cycle parity no longer follows the clock's).
 
-* at most 3 idle cycles between the header beat and the first data beat,
-* at most 2 idle cycles between the last beat of one channel and the first beat
-  of the next,
-* at most one further idle cycle for each break in the alternation of the
-  written bank during the packet (a gap or jump after which the written word's
-  cycle parity no longer follows the clock's).
-
-The idle cycles come from the header read, the extra stored word when off is
-not 0, and the bank phase: a read of the acquisition memory waits while the
-writer writes its bank, which is the bank of the written word's cycle parity.
-They are the same whether acquisition is running or stopped, except that a
-stopped writer never delays a read.
+The idle cycles come from the header read, the extra stored word of each
+channel when off is not 0, and the bank phase: a read of the acquisition
+memory waits while the writer writes its bank, which is the bank of the
+written word's cycle parity. With the writer stopped there are 1 (off = 0) or
+2 idle cycles after the header beat and none (off = 0) or one between channel
+blocks. A writer that writes in every cycle can add one idle cycle where the
+reads meet its bank, at most once per channel block. A stretch without writes
+can move such a cycle from the start of a block into it, so only the total is
+bounded.
 
 Registers
 ---------
