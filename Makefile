@@ -9,6 +9,8 @@ LARGE      := -GNumCh=8 -GNumEng=2
 SMALL      := -GNumCh=2 -GNumEng=1
 TRIG_F     := rtl/ctdc_trig.f
 TRIG_TOP   := ctdc_trig_top
+ACQ_F      := rtl/ctdc_acq.f
+ACQ_TOP    := ctdc_acq_top
 VLT_WAIVE  := rtl/lint/ctdc.vlt
 export TMPDIR := /tmp
 
@@ -40,6 +42,11 @@ lint:
 	slang -f $(TRIG_F) --top $(TRIG_TOP) -G NumCh=4 --error-limit=50 -Weverything
 	slang -f $(TRIG_F) --top $(TRIG_TOP) -G NumCh=2 --error-limit=50 -Weverything
 	python3 scripts/ctdc_trig_recip.py --check
+	verilator --lint-only -Wall $(VLT_WAIVE) -f $(ACQ_F) --top-module $(ACQ_TOP) -GNumCh=4 -GNumTdc=8
+	verilator --lint-only -Wall $(VLT_WAIVE) -f $(ACQ_F) --top-module $(ACQ_TOP) -GNumCh=2 -GNumTdc=2
+	slang -f $(ACQ_F) --top $(ACQ_TOP) -G NumCh=4 -G NumTdc=8 --error-limit=50 -Weverything
+	slang -f $(ACQ_F) --top $(ACQ_TOP) -G NumCh=2 -G NumTdc=2 --error-limit=50 -Weverything
+	python3 scripts/ctdc_acq_regs_check.py
 
 # ELABORATION CHECKS
 elab:

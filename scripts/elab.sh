@@ -10,6 +10,8 @@ builds=(
   "ch2 rtl/ctdc.f ctdc_top -G NumCh=2 -G NumEng=1"
   "trig4 rtl/ctdc_trig.f ctdc_trig_top -G NumCh=4"
   "trig2 rtl/ctdc_trig.f ctdc_trig_top -G NumCh=2"
+  "acq4 rtl/ctdc_acq.f ctdc_acq_top -G NumCh=4 -G NumTdc=8"
+  "acq2 rtl/ctdc_acq.f ctdc_acq_top -G NumCh=2 -G NumTdc=2"
 )
 for build in "${builds[@]}"; do
   set -- $build
