@@ -30,6 +30,13 @@ UNITS = {
     "trig_accept": ["rtl/ctdc_trig_accept.sv"],
     "trig_interp": ["rtl/ctdc_trig_interp.sv"],
     "trig_regs": ["rtl/ctdc_trig_regs.sv", "rtl/ctdc_trig_regs_stat.sv"],
+    "acq_trig": ["rtl/ctdc_acq_trig.sv"],
+    "acq_delay": ["rtl/ctdc_acq_delay.sv"],
+    "acq_write": ["rtl/ctdc_acq_write.sv"],
+    "acq_seg": ["rtl/ctdc_acq_seg.sv"],
+    "acq_mem": ["rtl/ctdc_acq_mem.sv"],
+    "acq_read": ["rtl/ctdc_acq_read.sv"],
+    "acq_regs": ["rtl/ctdc_acq_regs.sv", "rtl/ctdc_acq_regs_stat.sv"],
 }
 
 # First test tried on each unit's mutants; the table names the test that catches each one.
@@ -47,6 +54,13 @@ UNIT_TEST = {
     "trig_accept": "trig_random large 189",
     "trig_interp": "unit_trig_interp large 1",
     "trig_regs": "unit_trig_regs large 1",
+    "acq_trig": "unit_acq_trig large 1",
+    "acq_delay": "unit_acq_delay large 1",
+    "acq_write": "unit_acq_write large 1",
+    "acq_seg": "unit_acq_write large 1",
+    "acq_mem": "acq_smoke large 1",
+    "acq_read": "unit_acq_read large 1",
+    "acq_regs": "unit_acq_regs large 1",
 }
 
 # Fixed operator list, tried in this order on a drawn line.
