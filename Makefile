@@ -75,8 +75,9 @@ pnr:
 	bash syn/run.sh pnr $(BUILD)/pnr "$(UNIT)" "$(BUILD_SIZE)"
 
 # GATE-LEVEL SIMULATION
+# Both tops by default, or the one named by UNIT.
 gate:
-	bash dv/gate/run.sh $(BUILD)/gate $(BUILD)/syn/results/asap7/ctdc_top_small/base/1_2_yosys.v
+	bash dv/gate/run.sh $(BUILD)/gate $(BUILD)/syn/results/asap7 $(or $(UNIT),ctdc_top ctdc_trig_top)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,18 +1,58 @@
 #!/usr/bin/env bash
 set -euo pipefail
 out=$(realpath -m "${1:-build/gate}")
-netlist=$(realpath -m "${2:-build/syn/results/asap7/ctdc_top_small/base/1_2_yosys.v}")
+results=$(realpath -m "${2:-build/syn/results/asap7}")
+shift 2 || true
+units=("$@")
+[ ${#units[@]} -gt 0 ] || units=(ctdc_top ctdc_trig_top)
 here=$(cd "$(dirname "$0")" && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
-cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-if [ ! -s "$netlist" ]; then
-  echo "gate: no netlist at $netlist (make synth BUILD_SIZE=small makes it)"
+cells=("$FLOW_HOME"/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+
+# NETLISTS
+# Every unit asked for must have its netlist before any run starts.
+missing=0
+for unit in "${units[@]}"; do
+  case $unit in
+    ctdc_top | ctdc_trig_top) ;;
+    *)
+      echo "gate: unknown unit $unit (ctdc_top or ctdc_trig_top)"
+      exit 1
+      ;;
+  esac
+  netlist=$results/${unit}_small/base/1_2_yosys.v
+  if [ ! -s "$netlist" ]; then
+    echo "gate: no netlist at $netlist (make synth UNIT=$unit BUILD_SIZE=small makes it)"
+    missing=1
+  fi
+done
+[ $missing -eq 0 ] || exit 1
+
+# RUNS
+# The netlists need only the RVT logic and flop models, and the TDC also our own macro models.
+failed=()
+for unit in "${units[@]}"; do
+  netlist=$results/${unit}_small/base/1_2_yosys.v
+  dir=$out/$unit
+  mkdir -p "$dir"
+  rm -f "$dir/gate.log"
+  if [ "$unit" = ctdc_top ]; then
+    top=ctdc_gate_tb
+    sources=("$here/ctdc_gate_tb.v" "$here/fakeram7_2048x39.v" "$here/fakeregfile_64x64.v")
+  else
+    top=ctdc_trig_gate_tb
+    sources=("$here/ctdc_trig_gate_tb.v")
+  fi
+  start=$SECONDS
+  if iverilog -g2012 -o "$dir/$top.vvp" -s "$top" "${sources[@]}" "$netlist" "${cells[@]}" \
+      && vvp -n "$dir/$top.vvp" | tee "$dir/gate.log" && grep -q '^PASSED' "$dir/gate.log"; then
+    echo "gate $unit: pass in $((SECONDS - start)) s"
+  else
+    echo "gate $unit: FAIL in $((SECONDS - start)) s (log $dir/gate.log)"
+    failed+=("$unit")
+  fi
+done
+if [ ${#failed[@]} -ne 0 ]; then
+  echo "gate failed: ${failed[*]}"
   exit 1
 fi
-mkdir -p "$out"
-
-# The synthesized netlist needs only the RVT logic and flop models, and our own macro models.
-iverilog -g2012 -o "$out/ctdc_gate.vvp" -s ctdc_gate_tb "$here/ctdc_gate_tb.v" \
-  "$here/fakeram7_2048x39.v" "$here/fakeregfile_64x64.v" "$netlist" "$cells"/asap7sc7p5t_*_RVT_*.v
-vvp -n "$out/ctdc_gate.vvp" | tee "$out/gate.log"
-grep -q '^PASSED' "$out/gate.log"
