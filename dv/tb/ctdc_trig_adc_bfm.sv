@@ -20,6 +20,8 @@ module ctdc_trig_adc_bfm
   localparam longint unsigned CycleMask = (64'd1 << ctdc_pkg::CycW) - 1;
   localparam real TwoPi = 6.283185307179586;
   localparam longint HistoryWords = 4;  // points kept behind the next word
+  localparam int unsigned LaneW = ctdc_trig_pkg::LaneW;
+  localparam longint unsigned IndexMask = (64'd1 << (ctdc_pkg::CycW + LaneW)) - 1;
 
   typedef struct {
     longint t_fs;
@@ -43,6 +45,7 @@ module ctdc_trig_adc_bfm
   bit noise_spare_ok[NumCh];
   real noise_spare[NumCh];
   int dump_fd = 0;
+  bit pattern_on = 1'b0;  // samples from pattern_value() instead of the waveforms
 
   initial begin
     adc_valid_o = 1'b0;
@@ -237,6 +240,33 @@ module ctdc_trig_adc_bfm
     noise_spare_ok[ch] = 1'b0;
   endfunction
 
+  // PATTERN
+  // Every sample is a byte of a hash of its absolute index (32 x cycle + lane) and its channel,
+  // so a few neighbouring samples name their place in the stream.
+  function automatic logic [SampleW-1:0] pattern_value(longint unsigned index, int ch);
+    longint unsigned z;
+    z = ((index & IndexMask) << 3) + longint'(ch & 7) + 64'h9E37_79B9_7F4A_7C15;
+    z = (z ^ (z >> 33)) * 64'hFF51_AFD7_ED55_8CCD;
+    z = (z ^ (z >> 33)) * 64'hC4CE_B9FE_1A85_EC53;
+    z = z ^ (z >> 33);
+    return z[SampleW-1:0];
+  endfunction
+
+  function automatic void pattern(bit on);
+    pattern_on = on;
+  endfunction
+
+  // CYCLE JUMPS
+  // The next word carries next_cycle, and the words after it count on from there.
+  function automatic void jump(longint unsigned next_cycle);
+    base_cycle_q = (next_cycle - next_index) & CycleMask;
+    if (dump_fd != 0) $fwrite(dump_fd, "jump %0d %0d\n", next_index, base_cycle_q);
+  endfunction
+
+  function automatic longint unsigned next_cycle();
+    return (base_cycle_q + next_index) & CycleMask;
+  endfunction
+
   // GAPS
   function automatic void gap(longint unsigned first_cycle, int unsigned count);
     gap_t entry;
@@ -327,6 +357,7 @@ module ctdc_trig_adc_bfm
         prune(ch, now_fs() - HistoryWords * TRefFs);
         for (int lane = 0; lane < Lanes; lane++) begin
           word[ch][lane] = draw(ch, index_time(next_index, lane));
+          if (pattern_on) word[ch][lane] = pattern_value((cycle << LaneW) + lane, ch);
         end
       end
       adc_valid_o <= valid;
