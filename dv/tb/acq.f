@@ -15,6 +15,7 @@ rtl/ctdc_acq_write.sv
 rtl/ctdc_acq_seg.sv
 rtl/ctdc_acq_mem.sv
 rtl/ctdc_acq_read.sv
+rtl/ctdc_acq_regs_stat.sv
 rtl/ctdc_acq_regs.sv
 rtl/ctdc_acq_top.sv
 rtl/ctdc_trig_prefix.sv

@@ -139,7 +139,6 @@ package ctdc_acq_ref_pkg;
     int unsigned     beats;  // REC / 32
     int unsigned     seg;
     int unsigned     seg_words;
-    bit              seg_unsure;  // closed after a SEG_LOG2 change without CLEAR
     logic [15:0]     seq;
   } rec_t;
 
@@ -302,9 +301,8 @@ package ctdc_acq_ref_pkg;
     longint unsigned w;
     bit              prev_valid;
     longint unsigned prev_cycle;
-    longint unsigned last_valid_cycle;
-    bit              seen_valid;
-    int unsigned     gap_len;
+    bit              written;  // a word has been written since reset
+    bit              written_phase;  // parity of writer cycle minus word cycle of the last one
     bit              rec_set;
     rec_t            cur;
     bit              done;
@@ -319,7 +317,6 @@ package ctdc_acq_ref_pkg;
     int unsigned     queued;  // complete and reading
     bit              reading;
     rec_t            seg_rec[MaxSeg];
-    bit              ring_unsure;  // SEG_LOG2 changed since the last reset or CLEAR
 
     // Readout seen at the port
     longint          last_free = -1000;  // cycle of the last freed segment
@@ -395,9 +392,8 @@ package ctdc_acq_ref_pkg;
       w = 0;
       prev_valid = 1'b0;
       prev_cycle = 0;
-      last_valid_cycle = 0;
-      seen_valid = 1'b0;
-      gap_len = 0;
+      written = 1'b0;
+      written_phase = 1'b0;
       rec_set = 1'b0;
       done = 1'b0;
       taken_since = 0;
@@ -407,7 +403,6 @@ package ctdc_acq_ref_pkg;
       head = 0;
       queued = 0;
       reading = 1'b0;
-      ring_unsure = 1'b0;
       last_free = -1000;
       rd_on = -1000;
       pend.delete();
@@ -554,7 +549,6 @@ package ctdc_acq_ref_pkg;
       done = 1'b0;
       taken_since = 0;
       seq = '0;
-      ring_unsure = 1'b0;
       clears++;
     endfunction
 
@@ -589,7 +583,7 @@ package ctdc_acq_ref_pkg;
         AddrIrqEnable: if (x.strb[0]) irq_enable = x.wdata[3:0];
         AddrSegLog2: begin
           v = merge({28'd0, seg_log2}, x.wdata, x.strb);
-          if (v[3:0] != seg_log2) ring_unsure = 1'b1;
+          // The ring goes on at its present index modulo the new number of segments.
           seg_log2 = v[3:0];
           head = head % num_seg();
         end
@@ -753,7 +747,6 @@ package ctdc_acq_ref_pkg;
       r.r1 = (r.r0 + r.words - 1) & CycMask;
       r.seg = fill_seg;
       r.seg_words = seg_words();
-      r.seg_unsure = ring_unsure;
       r.seq = '0;
       return r;
     endfunction
@@ -881,20 +874,7 @@ package ctdc_acq_ref_pkg;
       contiguous = valid && prev_valid && wc == ((prev_cycle + 1) & CycMask);
       break_ring[e%History] = !contiguous;
 
-      if (filling && valid && !contiguous && seen_valid) begin
-        // A gap of odd length or an odd jump moves the writer's bank phase.
-        if ((gap_len % 2) == 1 || (((wc - last_valid_cycle - 1) & CycMask) % 2) == 1) begin
-          phase_log.push_back(e);
-        end
-      end
-      if (valid) begin
-        w = wc;
-        last_valid_cycle = wc;
-        seen_valid = 1'b1;
-        gap_len = 0;
-      end else begin
-        gap_len++;
-      end
+      if (valid) w = wc;
 
       if (filling) begin
         if (rec_set && !contiguous) begin
@@ -906,6 +886,10 @@ package ctdc_acq_ref_pkg;
         if (valid) begin
           mem_cycle[fill_seg][wc%sw] = wc;
           mem_ok[fill_seg][wc%sw] = 1'b1;
+          // A written word whose bank no longer alternates with the clock may cost a read a cycle.
+          if (written && written_phase != 1'((e - wc) & 1)) phase_log.push_back(e);
+          written = 1'b1;
+          written_phase = 1'((e - wc) & 1);
         end
         if (!valid) f = 0;
         else if (contiguous) f = (f + 1 < sw) ? f + 1 : sw;

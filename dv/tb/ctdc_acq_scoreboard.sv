@@ -194,7 +194,6 @@ module ctdc_acq_scoreboard
   function automatic void check_stream(longint e, output bit last_now);
     beat_t       seen;
     beat_t       want;
-    logic [TdataW-1:0] mask;
     longint      deadline;
     last_now = 1'b0;
 
@@ -239,25 +238,19 @@ module ctdc_acq_scoreboard
         pkt_base.delete();
         pkt_bad = !model.start_packet(e, pkt_rec);
         if (!pkt_bad) begin
-          pkt_mask = model.rd_mask_at(e - 1);
+          pkt_mask = model.rd_mask_at((e > 0) ? e - 1 : 0);
           packet_beats(pkt_rec, pkt_mask, NumCh, pkt_beats);
           if (e < pkt_rec.closed + HeaderLag) begin
             fail($sformatf("header in cycle %0d for a record closed in cycle %0d", e,
                            pkt_rec.closed));
           end
           if (!model.rd_enable_within(e - 4, e - 1)) fail("header with RD_ENABLE clear");
-          if (pkt_rec.seg_unsure) begin
-            $display("[%0d] segment index of packet seq %0d not checked: SEG_LOG2 changed without CLEAR",
-                     e, pkt_rec.seq);
-          end
         end
       end
       if (!tready_i) pkt_ready_high = 1'b0;
       if (!pkt_bad) begin
         want = pkt_beats[pkt_index];
-        mask = '1;
-        if (pkt_index == 0 && pkt_rec.seg_unsure) mask[102:97] = '0;
-        if ((seen.data & mask) !== (want.data & mask) || seen.user !== want.user ||
+        if (seen.data !== want.data || seen.user !== want.user ||
             seen.last !== want.last) begin
           fail($sformatf("beat %0d of packet seq %0d (%s):\n  seen TUSER %03b TLAST %0d %064h\n  want TUSER %03b TLAST %0d %064h",
                          pkt_index, pkt_rec.seq, rec_text(pkt_rec), seen.user, seen.last,
