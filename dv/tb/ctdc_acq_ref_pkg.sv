@@ -18,17 +18,15 @@ package ctdc_acq_ref_pkg;
   localparam longint TRefFs = 2_222_222;
   localparam int unsigned TdataW = 256;
   localparam int unsigned TuserW = 3;
-  localparam int unsigned History = 256;  // cycles kept in the per-cycle rings
+  localparam int History = 256;  // cycles kept in the per-cycle rings
 
   // TIMING
-  localparam int unsigned DelayBase = 2;  // word of cycle q at the writer in q + 2 + DELAY
-  localparam int unsigned JudgeLag = 7;  // trigger presented in p is judged in p + 7
-  localparam int unsigned RunFrom = 4;  // first writer cycle of the run check, p + 4
-  localparam int unsigned EnableLag = 2;  // ENABLE looked at in p + 2
-  localparam int unsigned HeaderLag = 3;  // close in x, header in x + 3 at the earliest
-  localparam int unsigned HeaderIdleMax = 3;
-  localparam int unsigned BlockIdleMax = 2;
-  localparam int unsigned EngineLag = 15;  // engine record after the word's presentation
+  localparam int DelayBase = 2;  // word of cycle q at the writer in q + 2 + DELAY
+  localparam int JudgeLag = 7;  // trigger presented in p is judged in p + 7
+  localparam int RunFrom = 4;  // first writer cycle of the run check, p + 4
+  localparam int EnableLag = 2;  // ENABLE looked at in p + 2
+  localparam int HeaderLag = 3;  // close in x, header in x + 3 at the earliest
+  localparam int EngineLag = 15;  // engine record after the word's presentation
 
   // REGISTER MAP
   localparam logic [11:0] AddrId = 12'h000;
@@ -310,7 +308,9 @@ package ctdc_acq_ref_pkg;
     logic [15:0]     seq;
     longint unsigned mem_cycle[MaxSeg][];  // cycle of the word at each address, for the model's own check
     bit              mem_ok[MaxSeg][];
-    longint          phase_log[$];  // writer cycles of a gap or jump that may cost the readout a cycle
+    longint          phase_log[$];  // writer cycles of a break in the bank alternation
+    longint          write_first[$];  // stretches of writer cycles with a word written
+    longint          write_last[$];
 
     // Segments
     int unsigned     head;
@@ -328,6 +328,7 @@ package ctdc_acq_ref_pkg;
     // APB
     xfer_t           xfer;
     xfer_t           done_xfer;  // decoded in this cycle, effects at the edge that ends it
+    longint          answered = -1;  // ready cycle of the last transfer answered
 
     // Logs for tests
     judge_t          judge_log[$];
@@ -400,6 +401,8 @@ package ctdc_acq_ref_pkg;
       seq = '0;
       for (int s = 0; s < MaxSeg; s++) foreach (mem_ok[s][a]) mem_ok[s][a] = 1'b0;
       phase_log.delete();
+      write_first.delete();
+      write_last.delete();
       head = 0;
       queued = 0;
       reading = 1'b0;
@@ -656,6 +659,7 @@ package ctdc_acq_ref_pkg;
           end
         end
         xfer.active = 1'b0;
+        answered = e;
       end else if (due) begin
         fail($sformatf("no PREADY for 0x%03h set up in cycle %0d", xfer.addr, xfer.setup));
         xfer.active = 1'b0;
@@ -679,6 +683,7 @@ package ctdc_acq_ref_pkg;
         return;
       end
       if (!xfer.active) begin
+        if (e == answered) return;
         if (e == 0) begin
           // access phase held through a reset
           xfer.active = 1'b1;
@@ -890,6 +895,12 @@ package ctdc_acq_ref_pkg;
           if (written && written_phase != 1'((e - wc) & 1)) phase_log.push_back(e);
           written = 1'b1;
           written_phase = 1'((e - wc) & 1);
+          if (write_last.size() != 0 && write_last[$] == e - 1) begin
+            write_last[$] = e;
+          end else begin
+            write_first.push_back(e);
+            write_last.push_back(e);
+          end
         end
         if (!valid) f = 0;
         else if (contiguous) f = (f + 1 < sw) ? f + 1 : sw;
@@ -1014,6 +1025,24 @@ package ctdc_acq_ref_pkg;
       while (phase_log.size() != 0 && phase_log[0] < first - 10000) void'(phase_log.pop_front());
       foreach (phase_log[i]) if (phase_log[i] >= first && phase_log[i] <= last) count++;
       return count;
+    endfunction
+
+    function automatic bit writes_within(longint first, longint last);
+      while (write_last.size() != 0 && write_last[0] < first - 10000) begin
+        void'(write_first.pop_front());
+        void'(write_last.pop_front());
+      end
+      foreach (write_first[i]) if (write_first[i] <= last && write_last[i] >= first) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function automatic string phase_text(longint first, longint last);
+      string text;
+      text = "";
+      foreach (phase_log[i]) begin
+        if (phase_log[i] >= first && phase_log[i] <= last) text = {text, $sformatf(" %0d", phase_log[i])};
+      end
+      return text;
     endfunction
 
     function automatic logic [MaxCh-1:0] rd_mask_at(longint c);

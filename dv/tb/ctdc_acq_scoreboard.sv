@@ -63,7 +63,7 @@ module ctdc_acq_scoreboard
   longint          pkt_last_accept;
   bit              pkt_ready_high;  // TREADY high in every cycle of the packet
   int unsigned     pkt_idle[$];  // idle cycles before each beat after the first
-  int unsigned     pkt_base[$];  // idle cycles allowed before each beat without a phase move
+  int              pkt_kind[$];  // after the header, between blocks or inside a block
 
   // AXI4-Stream hold
   bit              hold_q = 1'b0;
@@ -77,21 +77,20 @@ module ctdc_acq_scoreboard
   longint          late_reported = -1;  // close cycle of the record last reported late
 
   // Readout figures, for packets with TREADY high throughout
+  localparam int KindWithin = 0;
+  localparam int KindBlock = 1;
+  localparam int KindHeader = 2;
+  localparam int Bins = 8;  // idle cycles counted apart, the last bin for more
   longint unsigned stat_packets = 0;
-  longint unsigned stat_header_idle[];  // packets by idle cycles, the last entry for more
-  longint unsigned stat_block_idle[];
-  longint unsigned stat_within_idle[];
-  int unsigned     stat_header_max = 0;
-  int unsigned     stat_block_max = 0;
-  int unsigned     stat_within_max = 0;
-  longint unsigned stat_extra = 0;  // idle cycles beyond the base allowance
-  longint unsigned stat_moves = 0;  // writer phase moves inside the packets
+  longint unsigned stat_stopped = 0;  // packets sent with no word written
+  longint unsigned stat_idle[3][Bins];  // idle cycles by kind
+  int unsigned     stat_max[3];
+  int unsigned     stat_total_max = 0;  // idle cycles of one packet
+  int unsigned     stat_bound_min = 0;  // bound of that packet
+  longint unsigned stat_moves = 0;  // bank alternation breaks inside the packets
 
   initial begin
     model = new(NumCh, NumTdc);
-    stat_header_idle = new[HeaderIdleMax + 8];
-    stat_block_idle = new[BlockIdleMax + 8];
-    stat_within_idle = new[8];
     stats_clear();
   end
 
@@ -102,31 +101,30 @@ module ctdc_acq_scoreboard
 
   function automatic void stats_clear();
     stat_packets = 0;
-    foreach (stat_header_idle[i]) stat_header_idle[i] = 0;
-    foreach (stat_block_idle[i]) stat_block_idle[i] = 0;
-    foreach (stat_within_idle[i]) stat_within_idle[i] = 0;
-    stat_header_max = 0;
-    stat_block_max = 0;
-    stat_within_max = 0;
-    stat_extra = 0;
+    stat_stopped = 0;
+    for (int kind = 0; kind < 3; kind++) begin
+      stat_max[kind] = 0;
+      for (int i = 0; i < Bins; i++) stat_idle[kind][i] = 0;
+    end
+    stat_total_max = 0;
+    stat_bound_min = 0;
     stat_moves = 0;
   endfunction
 
-  function automatic string histogram(longint unsigned counts[], int unsigned top);
+  function automatic string histogram(int kind);
     string text;
     text = "";
-    for (int i = 0; i <= int'(top) && i < counts.size(); i++) begin
-      text = {text, $sformatf(" %0d:%0d", i, counts[i])};
+    for (int i = 0; i <= int'(stat_max[kind]) && i < Bins; i++) begin
+      text = {text, $sformatf(" %0d:%0d", i, stat_idle[kind][i])};
     end
     return text;
   endfunction
 
   function automatic string stats_text();
     return $sformatf(
-        "%0d packets with TREADY high; idle after header max %0d (cycles:packets%s); between blocks max %0d (%s); inside blocks max %0d (%s); beyond base %0d with %0d phase moves",
-        stat_packets, stat_header_max, histogram(stat_header_idle, stat_header_max),
-        stat_block_max, histogram(stat_block_idle, stat_block_max), stat_within_max,
-        histogram(stat_within_idle, stat_within_max), stat_extra, stat_moves);
+        "%0d packets with TREADY high (%0d with no word written); idle cycles:packets after the header%s, between blocks%s, inside blocks%s; at most %0d in one packet (bound %0d); %0d bank alternation breaks",
+        stat_packets, stat_stopped, histogram(KindHeader), histogram(KindBlock),
+        histogram(KindWithin), stat_total_max, stat_bound_min, stat_moves);
   endfunction
 
   // RESET
@@ -150,43 +148,64 @@ module ctdc_acq_scoreboard
   endfunction
 
   // PACKET END
+  // With TREADY high throughout, the idle cycles of a packet are bounded in all, and with no
+  // word written they are exact: 1 or 2 after the header and 0 or 1 between blocks, for off 0
+  // or not.
   function automatic void packet_done(longint e);
-    int unsigned extra;
+    int unsigned total;
+    int unsigned channels;
     int unsigned moves;
+    int unsigned bound;
+    int unsigned want;
+    bit          stopped;
+    string       text;
     records++;
     if (!pkt_ready_high) return;
-    extra = 0;
+    total = 0;
+    text = "";
     foreach (pkt_idle[i]) begin
-      if (pkt_idle[i] > pkt_base[i]) extra += pkt_idle[i] - pkt_base[i];
-      if (pkt_base[i] == HeaderIdleMax) begin
-        stat_header_idle[(pkt_idle[i] < stat_header_idle.size()) ? pkt_idle[i] :
-                         stat_header_idle.size() - 1]++;
-        if (pkt_idle[i] > stat_header_max) stat_header_max = pkt_idle[i];
-      end else if (pkt_base[i] == BlockIdleMax) begin
-        stat_block_idle[(pkt_idle[i] < stat_block_idle.size()) ? pkt_idle[i] :
-                        stat_block_idle.size() - 1]++;
-        if (pkt_idle[i] > stat_block_max) stat_block_max = pkt_idle[i];
-      end else begin
-        stat_within_idle[(pkt_idle[i] < stat_within_idle.size()) ? pkt_idle[i] :
-                         stat_within_idle.size() - 1]++;
-        if (pkt_idle[i] > stat_within_max) stat_within_max = pkt_idle[i];
+      total += pkt_idle[i];
+      text = {text, $sformatf(" %0d", pkt_idle[i])};
+    end
+    channels = $countones(pkt_mask);
+    moves = model.phase_moves(pkt_header - 4, e);
+    stopped = !model.writes_within(pkt_header - 4, e);
+    bound = (channels == 0) ? 0 : 3 + 2 * (channels - 1) + moves;
+    stat_packets++;
+    if (stopped) stat_stopped++;
+    stat_moves += moves;
+    if (total > stat_total_max) begin
+      stat_total_max = total;
+      stat_bound_min = bound;
+    end
+    foreach (pkt_idle[i]) begin
+      stat_idle[pkt_kind[i]][(pkt_idle[i] < Bins) ? pkt_idle[i] : Bins - 1]++;
+      if (pkt_idle[i] > stat_max[pkt_kind[i]]) stat_max[pkt_kind[i]] = pkt_idle[i];
+    end
+    if (total > bound) begin
+      fail($sformatf(
+           "packet seq %0d from cycle %0d, %0d channels: %0d idle cycles, at most %0d with %0d bank alternation breaks",
+           pkt_rec.seq, pkt_header, channels, total, bound, moves));
+    end
+    if (stopped) begin
+      foreach (pkt_idle[i]) begin
+        case (pkt_kind[i])
+          KindHeader: want = (pkt_rec.off == 0) ? 1 : 2;
+          KindBlock: want = (pkt_rec.off == 0) ? 0 : 1;
+          default: want = 0;
+        endcase
+        if (pkt_idle[i] != want) begin
+          fail($sformatf(
+               "packet seq %0d from cycle %0d, off %0d, writer stopped: %0d idle cycles before beat %0d, expected %0d",
+               pkt_rec.seq, pkt_header, pkt_rec.off, pkt_idle[i], i + 1, want));
+          break;
+        end
       end
     end
-    moves = model.phase_moves(pkt_header - 4, e);
-    stat_packets++;
-    stat_extra += extra;
-    stat_moves += moves;
-    if (extra > moves) begin
-      fail($sformatf(
-           "packet seq %0d from cycle %0d: %0d idle cycles beyond the allowance, %0d phase moves of the writer",
-           pkt_rec.seq, pkt_header, extra, moves));
-    end
-    if (verbose) begin
-      string text;
-      text = "";
-      foreach (pkt_idle[i]) text = {text, $sformatf(" %0d", pkt_idle[i])};
-      $display("[%0d] packet seq %0d header %0d, idle before beats:%s", e, pkt_rec.seq,
-               pkt_header, text);
+    if (verbose || total > bound) begin
+      $display("[%0d] packet seq %0d header %0d off %0d mask %b%s, idle before beats:%s; breaks at:%s",
+               e, pkt_rec.seq, pkt_header, pkt_rec.off, pkt_mask, stopped ? " no writes" : "",
+               text, model.phase_text(pkt_header - 100, e + 100));
     end
   endfunction
 
@@ -235,7 +254,7 @@ module ctdc_acq_scoreboard
         pkt_last_accept = e;
         pkt_ready_high = 1'b1;
         pkt_idle.delete();
-        pkt_base.delete();
+        pkt_kind.delete();
         pkt_bad = !model.start_packet(e, pkt_rec);
         if (!pkt_bad) begin
           pkt_mask = model.rd_mask_at((e > 0) ? e - 1 : 0);
@@ -261,11 +280,11 @@ module ctdc_acq_scoreboard
         beats++;
         if (pkt_index != 0) begin
           pkt_idle.push_back(e - pkt_last_accept - 1);
-          if (pkt_index == 1) pkt_base.push_back(HeaderIdleMax);
+          if (pkt_index == 1) pkt_kind.push_back(KindHeader);
           else if (!pkt_bad && pkt_beats[pkt_index].user != pkt_beats[pkt_index-1].user) begin
-            pkt_base.push_back(BlockIdleMax);
+            pkt_kind.push_back(KindBlock);
           end else begin
-            pkt_base.push_back(0);
+            pkt_kind.push_back(KindWithin);
           end
         end
         pkt_last_accept = e;

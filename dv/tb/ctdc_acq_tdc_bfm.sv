@@ -57,6 +57,13 @@ module ctdc_acq_tdc_bfm
     add(word_cycle + lag, ch, sample_ts(sample, 19'($urandom)), ver, ovf);
   endfunction
 
+  function automatic int unsigned count_at(longint cycle);
+    int unsigned count;
+    count = 0;
+    foreach (events[i]) if (events[i].cycle == cycle) count++;
+    return count;
+  endfunction
+
   function automatic void flush();
     events.delete();
   endfunction

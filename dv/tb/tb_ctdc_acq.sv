@@ -578,6 +578,7 @@ module tb_ctdc_acq
     if (!found) run_system_test(test_name, found);
 `endif
     if (!found) tb_error($sformatf("unknown test %s", test_name));
+    wait_cycles(3);
     tb_finish();
   end
 

@@ -57,9 +57,12 @@ task automatic smoke_test();
     entry = u_sb.model.judge_log[i];
     if (entry.outcome != OutAccepted) continue;
     accepted++;
-    if (entry.w != entry.trig.ts[71:24]) begin
-      tb_error($sformatf("engine trigger of word %012h judged at word %012h with DELAY 20",
-                         entry.trig.ts[71:24], entry.w));
+    // A crossing at lane 0 takes lane 31 of the word before as its sample.
+    if (entry.w != entry.trig.ts[71:24] &&
+        !(entry.trig.ts[23:19] == 5'd31 && entry.w == ((entry.trig.ts[71:24] + 1) & CycleMask)))
+    begin
+      tb_error($sformatf("engine trigger of word %012h lane %0d judged at word %012h with DELAY 20",
+                         entry.trig.ts[71:24], entry.trig.ts[23:19], entry.w));
     end
   end
   if (accepted < 5) tb_error($sformatf("%0d engine triggers accepted", accepted));

@@ -3,18 +3,21 @@
 
 // TRAFFIC
 // Places triggers of the engine-record model (or of the TDC model on channel ch) on random
-// samples of the words from first on, spaced by space_min to space_max words, each lag cycles
+// samples of the words from first on (or from a word not yet presented), spaced by space_min to space_max words, each lag cycles
 // after its word plus a random spread, end_cycle count triggers are placed. Returns the last word
-// used.
+// used. A lane of 0 or more puts every trigger on that lane of its word.
 function automatic longint unsigned place_triggers(longint unsigned first, int unsigned count,
                                                    int unsigned space_min,
                                                    int unsigned space_max, int lag,
                                                    int unsigned spread, bit tdc = 1'b0,
-                                                   int unsigned ch = 0);
+                                                   int unsigned ch = 0, int lane = -1);
   longint unsigned word;
   longint          pc;
   int              this_lag;
   word = first;
+  if (present_cycle(word) < cyc + 20 || present_cycle(word) > cyc + 100000) begin
+    word = next_word() + 20;
+  end
   for (int i = 0; i < int'(count); i++) begin
     word += space_min + $urandom % (space_max - space_min + 1);
     this_lag = lag;
@@ -22,11 +25,14 @@ function automatic longint unsigned place_triggers(longint unsigned first, int u
     pc = present_cycle(word) + this_lag;
     if (pc <= cyc + 2) continue;
     if (tdc) begin
-      for (int other = 0; other < int'($urandom % NumTdc); other++) tdc_other(pc, (ch + 1) % 8);
+      int others;
+      if (u_tdc.count_at(pc) != 0) continue;
+      others = $urandom % NumTdc;
+      for (int other = 0; other < others; other++) tdc_other(pc, (ch + 1) % 8);
       void'(tdc_at(sample_of(word, $urandom % 32), this_lag, ch, 8'($urandom),
                    ($urandom % 12 == 0)));
     end else if (!u_trig.busy_at(pc)) begin
-      void'(trig_at(sample_of(word, $urandom % 32), this_lag));
+      void'(trig_at(sample_of(word, (lane >= 0) ? lane : $urandom % 32), this_lag));
     end
   end
   return word;
@@ -61,11 +67,13 @@ endtask
 task automatic stream_test();
   longint unsigned word;
   int unsigned     rec;
+  int unsigned     pre;
   longint unsigned full_before;
   start_run(random_base());
   use_engine = 1'b0;
   rec = 32 * (4 + $urandom % 5);
-  set_layout(5, 32 + $urandom % 64, rec, 0, BfmDelay);
+  pre = 32 + $urandom % 64;
+  set_layout(5, pre, rec, 0, BfmDelay);
   ctrl(1'b1, 1'b1);
   wait_cycles(60);
 
@@ -105,6 +113,11 @@ task automatic stream_test();
   u_sb.stats_clear();
   word = next_word() + 30;
   for (int chunk = 0; chunk < 6; chunk++) begin
+    // An odd jump breaks the alternation of the written bank, a gap alone does not.
+    if (chunk >= 3) begin
+      adc_jump(next_word() + 1 + 2 * ($urandom % 40));
+      word = next_word() + 20;
+    end
     word = place_triggers(word, 12, 10, 24, BfmLag, 0);
     if (chunk >= 3) begin
       for (int g = 0; g < 6; g++) adc_gap(word - 10 * g - 3, 1 + $urandom % 3);
@@ -121,7 +134,9 @@ task automatic stream_test();
   drain();
   ctrl(1'b1, 1'b0);
   wait_cycles(60);
-  word = place_triggers(next_word() + 30, 24, 14, 20, BfmLag, 0);
+  // half of the records with off 0
+  word = place_triggers(next_word() + 30, 10, 14, 20, BfmLag, 0, 1'b0, 0, pre % 32);
+  word = place_triggers(word, 14, 14, 20, BfmLag, 0);
   while (present_cycle(word) + BfmLag + 30 > cyc) @(posedge clk);
   ctrl(1'b0, 1'b0);
   read_status();
@@ -129,6 +144,7 @@ task automatic stream_test();
   ctrl(1'b0, 1'b1);
   drain();
   print_figures("with acquisition stopped");
+  if (u_sb.stat_stopped != u_sb.stat_packets) tb_error("a word written while acquisition was stopped");
   if (u_sb.stat_packets < 8) tb_error($sformatf("%0d packets read with acquisition stopped",
                                                 u_sb.stat_packets));
 
