@@ -45,7 +45,7 @@ task automatic random_test();
   longint unsigned word;
   bit              ok;
   start_run(random_base());
-  if (!$value$plusargs("PHASES=%d", phases)) phases = 14;
+  if (!$value$plusargs("PHASES=%d", phases)) phases = 16;
   for (int phase = 0; phase < int'(phases); phase++) begin
     // Layout
     k = 3 + $urandom % 7;
@@ -114,8 +114,13 @@ task automatic random_test();
       if (source != 1) begin
         word = place_triggers(word, 8 + $urandom % 10, 1 + $urandom % (rec / 32 + 2),
                               rec / 32 + 4 + $urandom % (2 * sw), lag,
-                              ($urandom % 3 == 0) ? 1 + $urandom % (sw + 4) : 0, source == 2,
+                              ($urandom % 3 == 0) ? 1 + $urandom % (2 * sw + 8) : 0, source == 2,
                               ch);
+      end
+      if ($urandom % 4 == 0) begin
+        // a jump under acquisition, small or large, forward or back
+        adc_jump(next_word() + (($urandom % 2 == 0) ? 1 + $urandom % 6 : 64'hFFFF_FFFF_FF00));
+        word = next_word() + lag + 10;
       end
       if ($urandom % 3 == 0) begin
         for (int g = 0; g < 3; g++) adc_gap(next_word() + 20 + $urandom % 200, 1 + $urandom % 4);
@@ -127,7 +132,7 @@ task automatic random_test();
         ctrl(1'b1, 1'b1);
       end
       if ($urandom % 6 == 0) begin
-        reg_access(1'b1, AddrCtrl, {30'd0, 1'b1, 1'b1});
+        reg_access(1'b1, AddrCtrl, {30'd0, 1'($urandom), 1'b1});
       end
     end
     engine_enable(1'b0);
