@@ -63,6 +63,7 @@ class Checker:
         self.rd_mask = (1 << self.num_ch) - 1
         self.seq = 0
         self.next_seg = 0
+        self.masks = {self.rd_mask}  # RD_MASK values since the last packet ended
         self.words = []  # presentations: (cycle, samples[num_ch, 32]) or None for a gap
         self.latest = {}  # cycle -> index of its latest presentation
         self.triggers = {}  # ts -> trigger fields
@@ -130,6 +131,7 @@ class Checker:
         elif addr == ADDR_RD_MASK:
             if strb & 1:
                 self.rd_mask = data & ((1 << self.num_ch) - 1)
+                self.masks.add(self.rd_mask)
         elif addr == ADDR_CMD:
             if strb & 1 and data & 1:
                 self.seq = 0
@@ -144,13 +146,14 @@ class Checker:
             if user != 1:
                 self.fail("beat with TUSER %03b outside a packet" % user)
                 return
-            self.packet = {"header": data, "beats": [], "users": [], "mask": self.rd_mask}
+            self.packet = {"header": data, "beats": [], "users": [], "masks": self.masks}
         else:
             self.packet["beats"].append(beat_samples(fields[4]))
             self.packet["users"].append(user)
         if last:
             self.check_packet(self.packet)
             self.packet = None
+            self.masks = {self.rd_mask}
 
     # RECORD
     def rebuild(self, ts):
@@ -173,7 +176,12 @@ class Checker:
             return
         t, s0, r0, off, n, r1 = self.rebuild(ts)
         beats = self.rec // 32
-        mask = packet["mask"]
+        # The dump holds accepted beats only, so the cycle before the header was first on the
+        # port is not known: the mask must be one that RD_MASK held since the last packet.
+        mask = h >> 128 & 0xF
+        if mask not in packet["masks"]:
+            self.fail("%s: mask %x never held by RD_MASK since the last packet (%s)"
+                      % (name, mask, sorted(packet["masks"])))
         want = ts
         want |= (self.seq & 0xFFFF) << 72
         want |= (r0 % self.seg_words()) << 88
@@ -208,6 +216,8 @@ class Checker:
             if entry is None or entry[0] != (r0 + k) & CYCLE_MASK:
                 self.fail("%s: words %012x to %012x were not presented contiguously" % (name, r0, r1))
                 return
+        if not channels:
+            return
         samples = np.concatenate([entry[1] for entry in run], axis=1)[:, off:off + self.rec]
         rebuilt = samples.reshape(self.num_ch, beats, LANES)
         seen = np.stack(packet["beats"]).reshape(len(channels), beats, LANES)

@@ -483,7 +483,7 @@ task automatic corner_seglog2_test();
     if (win.words != sw) tb_error($sformatf("SEG_LOG2 %0d: N %0d", k, win.words));
     if (acq_closed_at(p) != p + JudgeLag) tb_error($sformatf("SEG_LOG2 %0d: no close at the judgement", k));
     drain();
-    w = next_word() + 30;
+    w = next_word() + 40 + pre / 32;
     p = acq_trig_d(sample_of(w, $urandom % 32), pre, -2, BfmDelay);
     wait_judged(p);
     acq_expect(p, OutAccepted, $sformatf("SEG_LOG2 %0d, record ahead of its words", k), -2);

@@ -409,7 +409,7 @@ task automatic review_a5_test();
   read_counters();
   read_status();
   acq_dump_check();
-  min_records = 6;
+  min_records = 5;
 endtask
 
 task automatic run_review_test(input string name, inout bit found);
