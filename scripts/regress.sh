@@ -1,17 +1,27 @@
 #!/usr/bin/env bash
 # Builds the testbenches and runs every line of the given run lists.
-# Usage: scripts/regress.sh [--coverage] OUT LIST...
+# Usage: scripts/regress.sh [--coverage|--instrumented] [--build-only] OUT LIST...
 # A run list line is: <test> <large|small> <seed> [plusargs...]
-# Tests named unit_<name> run that unit's own testbench, and trig_<name> the trigger engine's.
+# Tests named unit_<name> run that unit's own testbench, trig_<name> the trigger engine's and
+# acq_<name> the acquisition-memory controller's.
 # With --coverage the testbenches are built with line and user cover points, the data of the
-# passing runs is merged and the run fails unless the coverage targets are met.
+# passing runs is merged and the run fails unless the coverage targets are met. --instrumented
+# builds and runs the same testbenches without merging or checking, so that a mutant shares the
+# compiled objects of the coverage run.
 set -uo pipefail
 coverage=0
-if [ "${1:-}" = --coverage ]; then
-  coverage=1
+check=0
+build_only=0
+while [[ ${1:-} == --* ]]; do
+  case $1 in
+    --coverage) coverage=1 check=1 ;;
+    --instrumented) coverage=1 ;;
+    --build-only) build_only=1 ;;
+    *) echo "unknown option $1"; exit 1 ;;
+  esac
   shift
-fi
-out=${1:?usage: scripts/regress.sh [--coverage] OUT LIST...}
+done
+out=${1:?usage: scripts/regress.sh [--coverage|--instrumented] [--build-only] OUT LIST...}
 shift
 lists=("$@")
 jobs=${JOBS:-$(nproc)}
@@ -19,11 +29,26 @@ known_file=dv/tests/known_issues.list
 waiver_file=dv/coverage_waivers.txt
 timeout_s=${RUN_TIMEOUT:-1500}
 mkdir -p "$out"
+out_abs=$(cd "$out" && pwd)
 
-# CXX_OPT replaces the C++ optimization level of the generated model (Verilator uses -Os).
-make_flags=()
-if [ -n "${CXX_OPT:-}" ]; then
-  make_flags=(-MAKEFLAGS "OPT_FAST=$CXX_OPT OPT_GLOBAL=$CXX_OPT")
+# BUILD OPTIONS
+# Each initial block of a testbench, with the tests it calls inlined, becomes one coroutine of up
+# to 200,000 lines that GCC needs minutes to optimize, while a run spends little time in it. Files
+# that hold such code and none of the logic or the scheduler are compiled at -O0, like Verilator's
+# slow files. Small output files and the compiler cache let a one-line RTL change recompile only
+# the files of the changed logic.
+cat >"$out/sequences.mk" <<'MK'
+INITIAL := $(shell grep -lE '^VlCoroutine .*___eval_initial__.*\{$$' $(addsuffix .cpp,$(VM_CLASSES_FAST)))
+EVALUATE := $(shell grep -lE '^(VL_INLINE_OPT )?(void|bool) .*___(eval|act|nba|ico)_.*\{$$' $(addsuffix .cpp,$(VM_CLASSES_FAST)))
+SEQUENCES := $(patsubst %.cpp,%.o,$(filter-out $(EVALUATE),$(INITIAL)))
+$(SEQUENCES): private OPT_FAST := $(OPT_SLOW)
+$(SEQUENCES): private VK_PCH_I_FAST := $(VK_PCH_I_SLOW)
+$(SEQUENCES): $(VK_PCH_H).slow.gch
+MK
+make_flags="-f $out_abs/sequences.mk"
+if command -v ccache >/dev/null; then
+  make_flags+=" OBJCACHE=ccache"
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 
 cov_flags=()
@@ -40,11 +65,46 @@ verilate() {
   shift 2
   mkdir -p "$dir"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -O3 -j "$jobs" "${cov_flags[@]}" "${make_flags[@]}" \
+      --x-assign unique --x-initial unique -O3 -j "$jobs" --output-split 2000 --output-groups 0 \
+      "${cov_flags[@]}" -MAKEFLAGS "$make_flags" \
       --Mdir "$dir" -o sim --top-module "$top" "$@" >"$dir/build.log" 2>&1; then
     echo "build $dir: FAIL (see $dir/build.log)"
     return 1
   fi
+}
+
+# TESTBENCHES
+# Sets tb_dir to the build folder of a test on a build size and tb_args to the top and the
+# Verilator arguments.
+testbench() {
+  local test=$1 size=$2 unit
+  case $test in
+    unit_sort)
+      tb_dir=unit_sort_$size
+      tb_args=(tb_ctdc_sort -GNumLanes=8 -Irtl/include rtl/ctdc_pkg.sv rtl/ctdc_lane_stage.sv
+        rtl/ctdc_sort.sv dv/unit/sort/tb_ctdc_sort.sv)
+      [ "$size" = small ] && tb_args[1]=-GNumLanes=2 ;;
+    unit_hist)
+      tb_dir=unit_hist
+      tb_args=(tb_ctdc_hist -f dv/unit/hist/hist.f) ;;
+    unit_trig_*|unit_acq_*)
+      unit=${test#unit_}
+      tb_dir=$test
+      tb_args=(tb_ctdc_$unit -f dv/unit/$unit/$unit.f) ;;
+    trig_*)
+      tb_dir=trig_$size
+      tb_args=(tb_ctdc_trig -GNumCh=4 -f rtl/ctdc_trig.f -f dv/tb/trig.f)
+      [ "$size" = small ] && tb_args[1]=-GNumCh=2 ;;
+    acq_*)
+      tb_dir=acq_$size
+      tb_args=(tb_ctdc_acq -GNumCh=4 -GNumTdc=8 -f dv/tb/acq.f)
+      [ "$size" = small ] && tb_args[1]=-GNumCh=2 tb_args[2]=-GNumTdc=2 ;;
+    *)
+      tb_dir=tb_$size
+      tb_args=(tb_ctdc -GNumCh=8 -GNumEng=2 -f rtl/ctdc.f -f dv/tb/tb.f)
+      [ "$size" = small ] && tb_args[1]=-GNumCh=2 tb_args[2]=-GNumEng=1 ;;
+  esac
+  tb_dir=$out/$tb_dir$suffix
 }
 
 # RUN LIST
@@ -67,79 +127,41 @@ mapfile -t runs < <(for line in "${runs[@]}"; do
 done | sort -s -t $'\t' -k1,1nr | cut -f2-)
 
 # BUILDS
-declare -A need
+declare -A builds
+pids=()
 for line in "${runs[@]}"; do
   set -- $line
-  need["$1:$2"]=1
+  testbench "$1" "$2"
+  [ -n "${builds[$tb_dir]:-}" ] && continue
+  builds[$tb_dir]=1
+  verilate "$tb_dir" "${tb_args[@]}" &
+  pids+=($!)
 done
 build_fail=0
-pids=()
-for key in "${!need[@]}"; do
-  test=${key%%:*}
-  size=${key##*:}
-  params="-GNumCh=8 -GNumEng=2"
-  [ "$size" = small ] && params="-GNumCh=2 -GNumEng=1"
-  case $test in
-    unit_sort)
-      [ "$size" = small ] && params="-GNumLanes=2" || params="-GNumLanes=8"
-      dir="$out/unit_sort_$size$suffix"
-      [ -d "$dir.started" ] && continue
-      mkdir -p "$dir.started"
-      verilate "$dir" tb_ctdc_sort $params -Irtl/include rtl/ctdc_pkg.sv rtl/ctdc_lane_stage.sv \
-        rtl/ctdc_sort.sv dv/unit/sort/tb_ctdc_sort.sv & pids+=($!) ;;
-    unit_hist)
-      dir="$out/unit_hist$suffix"
-      [ -d "$dir.started" ] && continue
-      mkdir -p "$dir.started"
-      verilate "$dir" tb_ctdc_hist -f dv/unit/hist/hist.f & pids+=($!) ;;
-    unit_trig_*)
-      unit=${test#unit_}
-      dir="$out/${test}$suffix"
-      [ -d "$dir.started" ] && continue
-      mkdir -p "$dir.started"
-      verilate "$dir" tb_ctdc_$unit -f dv/unit/$unit/$unit.f & pids+=($!) ;;
-    trig_*)
-      params="-GNumCh=4"
-      [ "$size" = small ] && params="-GNumCh=2"
-      dir="$out/trig_$size$suffix"
-      [ -d "$dir.started" ] && continue
-      mkdir -p "$dir.started"
-      verilate "$dir" tb_ctdc_trig $params -f rtl/ctdc_trig.f -f dv/tb/trig.f & pids+=($!) ;;
-    *)
-      dir="$out/tb_$size$suffix"
-      [ -d "$dir.started" ] && continue
-      mkdir -p "$dir.started"
-      verilate "$dir" tb_ctdc $params -f rtl/ctdc.f -f dv/tb/tb.f & pids+=($!) ;;
-  esac
-done
 for pid in "${pids[@]}"; do wait "$pid" || build_fail=1; done
-rm -rf "$out"/*.started
+if [ $build_only -eq 1 ]; then
+  [ $build_fail -eq 0 ]
+  exit
+fi
 
 # RUNS
 run_one() {
-  local line=$1 out=$2 timeout_s=$3 suffix=$4 coverage=$5
-  set -- $line
-  local test=$1 size=$2 seed=$3
-  shift 3
-  local exe log name=${test}_${size}_${seed}
-  case $test in
-    unit_sort) exe="$out/unit_sort_$size$suffix/sim" ;;
-    unit_hist) exe="$out/unit_hist$suffix/sim" ;;
-    unit_trig_*) exe="$out/$test$suffix/sim" ;;
-    trig_*) exe="$out/trig_$size$suffix/sim" ;;
-    *) exe="$out/tb_$size$suffix/sim" ;;
-  esac
+  local out=$2 timeout_s=$3 coverage=$4
+  set -- $1
+  local dir=$1 test=$2 size=$3 seed=$4
+  shift 4
+  local log name=${test}_${size}_${seed}
   log="$out/log/$name.log"
   local dat="$out/dat/$name.dat" cov_arg=()
   rm -f "$dat"
   [ "$coverage" -eq 1 ] && cov_arg=(+verilator+coverage+file+"$dat")
   local start=$SECONDS
-  if [ ! -x "$exe" ]; then
+  if [ ! -x "$dir/sim" ]; then
     echo "no executable" >"$log"
     echo "$test $size $seed FAIL 0"
     return
   fi
-  timeout "$timeout_s" "$exe" +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" \
+  timeout "$timeout_s" "$dir/sim" +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" \
     +verilator+rand+reset+2 "${cov_arg[@]}" "$@" >"$log" 2>&1
   local rc=$?
   local verdict=FAIL
@@ -151,8 +173,12 @@ run_one() {
 }
 export -f run_one
 mkdir -p "$out/log" "$out/dat"
-printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} "$out" \
-  "$timeout_s" "$suffix" "$coverage" >"$out/results.txt"
+for line in "${runs[@]}"; do
+  set -- $line
+  testbench "$1" "$2"
+  echo "$tb_dir" $line
+done | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} "$out" "$timeout_s" "$coverage" \
+  >"$out/results.txt"
 
 # SUMMARY
 passed=0
@@ -181,7 +207,7 @@ done < <(sort "$out/results.txt")
 [ $build_fail -eq 0 ] || failed=$((failed + 1))
 echo "known issues failing: $known"
 echo "$passed passed, $failed failed"
-[ $coverage -eq 1 ] || { [ $failed -eq 0 ]; exit; }
+[ $check -eq 1 ] || { [ $failed -eq 0 ]; exit; }
 
 # COVERAGE
 # Only passing runs are credited. A failing run, known or not, adds nothing.
