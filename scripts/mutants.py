@@ -329,11 +329,11 @@ def run_row(row, build, jobs):
         handle.writelines(lines)
     with open(os.path.join(work, "run.list"), "w") as handle:
         handle.write(row["test"] + "\n")
-    # The mutant runs are short, so the C++ build dominates. Unoptimized C++ builds about four
-    # times faster and the run takes longer by less than that saves.
-    env = dict(os.environ, JOBS=str(jobs), RUN_TIMEOUT="900", CXX_OPT="-O0")
-    result = subprocess.run(["bash", "scripts/regress.sh", "sim", "run.list"], cwd=work, env=env,
-                            capture_output=True, text=True)
+    # Built like the coverage run, so the compiler cache already holds every object but those of
+    # the changed logic.
+    env = dict(os.environ, JOBS=str(jobs), RUN_TIMEOUT="900")
+    result = subprocess.run(["bash", "scripts/regress.sh", "--instrumented", "sim", "run.list"], cwd=work,
+                            env=env, capture_output=True, text=True)
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(result.stdout + result.stderr)
     if "build" in result.stdout and "FAIL (see" in result.stdout:
@@ -411,8 +411,8 @@ def run(args):
         limit = re.search(r"\+MAXCYC=(\d+)", row["test"])
         return (not test.startswith("unit_"), size == "large", int(limit[1]) if limit else 0)
 
-    parallel = max(1, args.jobs // 2)
-    with ThreadPoolExecutor(max_workers=parallel) as pool:
+    # A row takes about one core: Verilator's own pass, a few cached compiles and one run.
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         order = sorted(rows, key=build_cost, reverse=True)
         done = dict(zip((row["id"] for row in order), pool.map(lambda row: run_row(row, args.build, 2), order)))
     outcomes = [done[row["id"]] for row in rows]
