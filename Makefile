@@ -11,8 +11,9 @@ TRIG_F     := rtl/ctdc_trig.f
 TRIG_TOP   := ctdc_trig_top
 VLT_WAIVE  := rtl/lint/ctdc.vlt
 export TMPDIR := /tmp
+export CCACHE_DIR := $(abspath $(BUILD)/ccache)
 
-.PHONY: all ci lint elab test test-long coverage formal mutants mutants-draw synth pnr gate clean
+.PHONY: all ci test-mutants lint elab test test-long coverage formal mutants mutants-draw synth pnr gate clean
 
 all: lint elab test
 
@@ -23,11 +24,16 @@ RUN_LISTS  := dv/tests/regress.list dv/tests/regress_b.list dv/tests/trig_unit.l
 # Units whose own tests pass take part in the mutant run.
 MUTANT_UNITS ?= ingress,lut,drift,merge,hist,cdf,seq,trig_front,trig_width,trig_serial,trig_accept,trig_interp,trig_regs
 
-# The CI regression is the coverage run. The proofs run beside the mutant builds because they
-# use little more than one core.
+# The CI regression is the coverage run. Its testbenches are built first, so that every mutant
+# build finds the unchanged objects in the compiler cache. The proofs use little more than one
+# core, so they run beside the simulation runs and then beside the mutant rows.
 ci: COVERAGE = 1
-ci: lint elab test
-	$(MAKE) -k -j2 formal mutants
+ci: lint elab
+	bash scripts/regress.sh --coverage --build-only $(BUILD)/sim $(RUN_LISTS)
+	$(MAKE) -k -j2 formal test-mutants COVERAGE=1
+
+test-mutants: test
+	$(MAKE) mutants
 
 # LINT
 lint:
