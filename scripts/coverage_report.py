@@ -8,11 +8,16 @@ from pathlib import Path
 TARGET = 90.0
 DECISIONS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 AREAS_SHOWN = 20
-BLOCKS = ("Crescent-TDC", "trigger engine")
+BLOCKS = ("Crescent-TDC", "trigger engine", "acquisition controller")
 
 
 def block_of(file):
-    return BLOCKS[1] if Path(file).name.startswith("ctdc_trig_") else BLOCKS[0]
+    name = Path(file).name
+    if name.startswith("ctdc_trig_"):
+        return BLOCKS[1]
+    if name.startswith("ctdc_acq_"):
+        return BLOCKS[2]
+    return BLOCKS[0]
 
 
 def fail(message):

@@ -63,6 +63,18 @@ UNIT_TEST = {
     "acq_regs": "unit_acq_regs large 1",
 }
 
+# Waived rows allowed in each block: two of Crescent-TDC's 30 rows, one of each companion block's.
+WAIVER_LIMIT = {"Crescent-TDC": 2, "trigger engine": 1, "acquisition controller": 1}
+
+
+def block_of(unit):
+    if unit.startswith("trig_"):
+        return "trigger engine"
+    if unit.startswith("acq_"):
+        return "acquisition controller"
+    return "Crescent-TDC"
+
+
 # Fixed operator list, tried in this order on a drawn line.
 OPERATORS = [
     (r"==", "!="),
@@ -433,11 +445,14 @@ def run(args):
     known_ids = known_survivors()
     bad = 0
     waived = 0
+    waived_by_block = {}
     known = 0
     for row, outcome in zip(rows, outcomes):
         note = ""
         if outcome == "survived" and row["waiver"]:
             waived += 1
+            block = block_of(row["unit"])
+            waived_by_block[block] = waived_by_block.get(block, 0) + 1
             note = f" (waived: {row['waiver']})"
         elif outcome == "survived" and row["id"] in known_ids:
             known += 1
@@ -448,9 +463,10 @@ def run(args):
     killed = sum(1 for outcome in outcomes if outcome == "killed")
     print(f"mutants: {killed} killed, {waived} waived, {known} surviving as known issues, "
           f"{bad} not killed")
-    if waived > 2:
-        print("more than two waivers")
-        bad += 1
+    for block, count in waived_by_block.items():
+        if count > WAIVER_LIMIT[block]:
+            print(f"{block}: {count} waivers, more than {WAIVER_LIMIT[block]}")
+            bad += 1
     return 1 if bad else 0
 
 

@@ -87,10 +87,20 @@ testbench() {
     unit_hist)
       tb_dir=unit_hist
       tb_args=(tb_ctdc_hist -f dv/unit/hist/hist.f) ;;
-    unit_trig_*|unit_acq_*)
+    unit_trig_*)
       unit=${test#unit_}
       tb_dir=$test
       tb_args=(tb_ctdc_$unit -f dv/unit/$unit/$unit.f) ;;
+    unit_acq_*)
+      # A unit testbench with the build parameters takes the small build's values on small lines.
+      unit=${test#unit_}
+      tb_dir=${test}_$size
+      tb_args=(tb_ctdc_$unit -f dv/unit/$unit/$unit.f)
+      if [ "$size" = small ]; then
+        for param in NumCh NumTdc; do
+          grep -Eq "parameter int unsigned $param\b" dv/unit/$unit/tb_ctdc_$unit.sv && tb_args+=(-G$param=2)
+        done
+      fi ;;
     trig_*)
       tb_dir=trig_$size
       tb_args=(tb_ctdc_trig -GNumCh=4 -f rtl/ctdc_trig.f -f dv/tb/trig.f)

@@ -225,11 +225,23 @@ package ctdc_acq_ref_pkg;
     return h;
   endfunction
 
+  // Samples as presented, kept by the scoreboard when the words do not follow the pattern
+  bit use_presented = 1'b0;
+  logic [7:0] presented[int unsigned][longint unsigned];
+
+  function automatic logic [7:0] expected_sample(longint unsigned index, int unsigned ch);
+    if (use_presented) begin
+      if (presented.exists(ch) && presented[ch].exists(index)) return presented[ch][index];
+      return 8'hxx;
+    end
+    return sample_value(index, ch);
+  endfunction
+
   function automatic logic [TdataW-1:0] data_beat(rec_t r, int unsigned ch, int unsigned k);
     logic [TdataW-1:0] d;
     longint unsigned   first;
     first = r.s0 + longint'(k) * Lanes;
-    for (int i = 0; i < Lanes; i++) d[8*i+:8] = sample_value((first + i) & IndexMask, ch);
+    for (int i = 0; i < Lanes; i++) d[8*i+:8] = expected_sample((first + i) & IndexMask, ch);
     return d;
   endfunction
 

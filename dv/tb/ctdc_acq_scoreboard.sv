@@ -376,6 +376,15 @@ module ctdc_acq_scoreboard
       model.answer(e, pready_i, pslverr_i, prdata_i, checked);
       if (checked) responses++;
       check_stream(e, last_now);
+      // Without the pattern the model takes the samples as they were presented.
+      if (!pattern_check && adc_valid_i === 1'b1) begin
+        use_presented = 1'b1;
+        for (int ch = 0; ch < int'(NumCh); ch++) begin
+          for (int lane = 0; lane < Lanes; lane++) begin
+            presented[ch][(({16'd0, adc_cycle_i} << LaneW) + lane) & IndexMask] = adc_word_i[ch][lane];
+          end
+        end
+      end
       if (pattern_check && adc_valid_i === 1'b1) begin
         for (int ch = 0; ch < int'(NumCh); ch++) begin
           for (int lane = 0; lane < Lanes; lane++) begin
