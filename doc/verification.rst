@@ -567,3 +567,123 @@ agrees with the records of all sixteen dumped tests on both builds.
 ``trig_width_saturate`` simulates 524,402 cycles and every other run stays
 under 14,000. The model's own predictions, dumped with ``+DUMP_MODEL``, also
 agree with the NumPy check on the sixteen dumped tests at three seeds each.
+
+Acquisition-memory controller
+-----------------------------
+
+The controller's testbench was written from its interface specification and
+its top-level ports by verifiers who did not read its RTL. It reuses the
+project's APB master, ADC model, stream sink and clock module, and runs the
+digital trigger engine beside the controller on the same ADC stream, so a
+test can take triggers from the real engine or from a model.
+
+Testbench
+~~~~~~~~~
+
+============================ ==============================================================
+Part                         What it does
+============================ ==============================================================
+``tb_ctdc_acq``              Top level with ``ctdc_acq_top``, ``ctdc_trig_top``, the models
+                             and the test dispatch, a cycle watchdog (``+MAXCYC``) and the
+                             list of tasks a test can call.
+``ctdc_trig_adc_bfm``        The ADC model of the trigger engine, with a pattern mode in
+                             which every sample is a hash of its absolute sample index and
+                             its channel, so a record shifted by one sample fails, and with
+                             gaps and cycle jumps.
+``ctdc_acq_tdc_bfm``         Events of several TDC channels per cycle on ``tp_i``, with
+                             overflow flags, versions and unused lanes filled at random.
+``ctdc_acq_trig_bfm``        Engine records on ``trig_i``. Both trigger models place a
+                             trigger on a chosen sample, a chosen number of cycles before or
+                             after its word.
+``ctdc_axis_sink``           The stream sink of Crescent-TDC, with the data width, a TUSER
+                             port and long-held TREADY stalls as parameters.
+``ctdc_acq_ref_pkg``         The reference model (below).
+``ctdc_acq_scoreboard``      Feeds the model the ports of every cycle and checks every
+                             stream beat bit for bit and in order, that no record is missing
+                             or extra, the AXI4-Stream hold rules, the header's earliest
+                             cycle and deadline, the idle cycles of each packet, ``irq_o``
+                             in every cycle, every APB answer and the outputs in reset.
+============================ ==============================================================
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model is a class stepped once per cycle with the ports' values. It applies
+the specification in order: the delay line and its priming, W, F and the run
+number, the distance and judgement of every trigger in its cycle p + 7 with
+the specified order, the close, abandon and abort of records, the segment
+ring, REC_COUNT and done, the header and every data beat (from its own copy of
+the pattern hash, or from the samples as presented when a test leaves the
+pattern), the counters, STATUS, IRQ_STATUS and every APB answer. Where the
+specification leaves a choice open, the model takes these readings:
+
+* STATUS.FULL rises at the last close, when every segment is complete or
+  reading.
+* A counter-clearing write set up in cycle n keeps the event of cycle n and
+  drops that of cycle n - 1.
+* A refused ENABLE sets CFG_ERR and IRQ_STATUS.ERROR from cycle n + 2.
+* A header never appears before cycle x + 3 of its close, and a packet starts
+  only while RD_ENABLE is set.
+* Between a record being queued and its header, where a packet in flight
+  cannot be seen at the ports, either answer to CLEAR is accepted. No run hit
+  this window.
+
+Tests
+~~~~~
+
+Every test runs on both builds. ``dv/scripts/ctdc_acq_check.py`` recomputes
+the records of every test with NumPy from its dump (samples and triggers
+presented, beats received) and must agree with every header and data beat.
+
+========================== ==================================================================
+Test                       Checks
+========================== ==================================================================
+``acq_smoke``              engine source, DELAY 20, records read out
+``acq_outcomes``           every outcome as each trigger was built for: busy until a close
+                           and at it, close at once, a record waiting for its words,
+                           abandoned, aborted, done and its end, memory full and freed
+``acq_tdc``                TDC source with several channels a cycle, overflow, versions
+``acq_regs``               reset values, read-only and unmapped addresses, strobes, the
+                           ENABLE check at each limit, layout refusals, CLEAR, counters,
+                           a clearing write meeting an event, interrupts
+``acq_stream``             random and long-held TREADY, RD_MASK changes, idle cycles with
+                           acquisition running (gaps and jumps of both parities) and
+                           stopped, header-only packets
+``acq_random``             random layouts and traffic, both sources, jumps, RD_ENABLE changes
+``acq_reset``              resets mid-record and mid-packet, an access in the first cycle
+                           after each
+``acq_review_a1`` to       one per finding of the design review (see its table)
+``acq_review_a5``
+``acq_corner_window``      trigger samples on lanes 0 and 31, off = 0, PRE = 0 and PRE = REC,
+                           d = -SEG_WORDS and one beyond, triggers before and after their
+                           words, DELAY 0, odd, even and 127
+``acq_corner_wrap``        records across the 48-bit cycle wrap
+``acq_corner_breaks``      gaps and jumps in the pre-window and after the accept
+``acq_corner_full``        memory full and freed by the readout, a close and a free in one
+                           cycle
+``acq_corner_count``       REC_COUNT reached and restarted
+``acq_corner_seglog2``     every SEG_LOG2 from 3 to 9
+``acq_corner_abort``       ENABLE low mid-record
+``acq_corner_refuse``      CLEAR and layout writes refused while records are queued or a
+                           packet is in flight
+``acq_corner_busy``        a judgement and a close in one cycle
+``acq_corner_reset``       reset mid-record and mid-packet with an access in cycle 0 after it
+``acq_system``             the trigger engine and the controller on one ADC stream, the engine
+                           in edge mode, DELAY 20: every record's sample PRE is the sample of
+                           its engine trigger at the crossing, and its header carries the
+                           engine's timestamp
+``acq_system_pattern``     the same on the pattern samples with the full scoreboard
+========================== ==================================================================
+
+The unit testbenches of ``ctdc_acq_delay``, ``ctdc_acq_trig``,
+``ctdc_acq_write`` (with ``ctdc_acq_seg``), ``ctdc_acq_read`` and
+``ctdc_acq_regs`` check each unit against a small model of their own and fail
+when one of their listed corner cases was not reached.
+
+Run lists
+~~~~~~~~~
+
+``dv/tests/acq_unit.list`` runs the unit testbenches, and
+``dv/tests/acq_regress.list`` and ``dv/tests/acq_regress_b.list`` run every
+top-level test on both builds. ``scripts/regress.sh`` builds the controller's
+testbench for lines named ``acq_*`` and a unit testbench for ``unit_acq_*``.
