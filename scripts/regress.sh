@@ -45,7 +45,9 @@ $(SEQUENCES): private OPT_FAST := $(OPT_SLOW)
 $(SEQUENCES): private VK_PCH_I_FAST := $(VK_PCH_I_SLOW)
 $(SEQUENCES): $(VK_PCH_H).slow.gch
 MK
-make_flags="-f $out_abs/sequences.mk"
+# Every assertion asks the runtime library whether assertions are on, and at Verilator's -Os that
+# query took a third of a run.
+make_flags="-f $out_abs/sequences.mk OPT_GLOBAL=-O3"
 if command -v ccache >/dev/null; then
   make_flags+=" OBJCACHE=ccache"
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
