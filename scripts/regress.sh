@@ -136,6 +136,8 @@ for line in "${runs[@]}"; do
   testbench "$1" "$2"
   [ -n "${builds[$tb_dir]:-}" ] && continue
   builds[$tb_dir]=1
+  # No more builds at once than cores, each with its own parallel make, to bound the memory.
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 1; done
   verilate "$tb_dir" "${tb_args[@]}" &
   pids+=($!)
 done
