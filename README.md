@@ -124,22 +124,79 @@ The ports, registers and timing are specified in `doc/trig_interface.rst`,
 the units in `doc/trig_microarchitecture.rst`, and the software register
 header is `sw/ctdc_trig_regs.h`. The file list is `rtl/ctdc_trig.f`.
 
+## Acquisition-memory controller
+
+The acquisition-memory controller, `ctdc_acq_top`, is the second companion
+block of Crescent-TDC and a top of its own in this repository. It writes the
+ADC sample stream of up to four channels, 32 samples per channel and cycle,
+into on-chip SRAM divided into equal segments, and keeps one record per
+segment: REC samples placed around a trigger from Crescent-TDC's
+trigger-position bus or from the digital trigger engine. Each record is
+aligned to its trigger to the sample, carries the 48.24 timestamp in its
+header, and leaves in order on a 256-bit AXI4-Stream port while acquisition
+goes on in the other segments.
+
+```
+ adc words  +-----------------+ q+2+DELAY +--------------------+ x+1 +-------------------+
+ ---------->|      delay      |---------->|       write        |---->|        mem        |
+            | input register, |           | W, F, runs, judge, |     | NumCh x 2 banks   |
+            | contiguity,     |           | close, header,     |     | 256 x 256, header |
+            | 2 SRAM banks/ch |           | bank writes        |     | RAM 64 x 128      |
+            +-----------------+           +---^----------+-----+     +--+-----------^----+
+ tp_i, trig_i +-----------------+  p+4        |          | close        | words     | requests
+ ------------>|      trig       |------------+    +------v------+  +----v-----------+----+
+              | select, t - PRE,|                 |     seg     |->|        read         |---> AXI4-Stream
+              | R0, off, N      |                 | ring, done, |  | header, credits,    |
+              +-----------------+                 | full, CLEAR |  | rotator, FIFO       |
+                                                  +-------------+  +---------------------+
+ APB4 -----> regs: layout settings and their rules, ENABLE check, CLEAR, status, counters ---> irq_o
+```
+
+Features:
+
+- Large build with four ADC channels and eight TDC lanes, small build with
+  two and two, from the `NumCh` and `NumTdc` parameters of `ctdc_acq_top`.
+- A write of one word per channel in every valid cycle, never stalled or
+  refused, at an address fixed by the word's own cycle.
+- Trigger source: the engine's record or one TDC channel, with TDC
+  overflow timestamps rejected and counted.
+- Delay line of 0 to 127 words in SRAM, so that triggers that lag their
+  words by up to 122 cycles are judged when their own word has been
+  written.
+- Segments of 8 to 512 words (64 down to 1), records of 32 to
+  (SEG_WORDS - 1) x 32 samples with 0 to REC pre-trigger samples, and a
+  record count after which acquisition is done.
+- Every trigger judged once against the writer's state after that cycle's
+  own write, with one outcome each: accepted, busy, early, late, range,
+  full, overflow or broken. Records broken by a gap or jump, or aborted by
+  ENABLE low, are counted and never sent.
+- Readout of the oldest record as one packet (a header beat and REC/32
+  beats per channel of the read mask), built by a lane rotator, under
+  credits of an output FIFO, with any TREADY pattern.
+- Layout settings writable only while acquisition is disabled and no record
+  is queued, a consistency check at ENABLE, CLEAR, ten counters and four
+  interrupts.
+
+The ports, registers and timing are specified in `doc/acq_interface.rst`,
+the units in `doc/acq_microarchitecture.rst`, and the software register
+header is `sw/ctdc_acq_regs.h`. The file list is `rtl/ctdc_acq.f`.
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, file lists `rtl/ctdc.f` (Crescent-TDC) and `rtl/ctdc_trig.f` (trigger engine), lint waivers in `rtl/lint/` |
+| `rtl/` | SystemVerilog RTL, file lists `rtl/ctdc.f` (Crescent-TDC), `rtl/ctdc_trig.f` (trigger engine) and `rtl/ctdc_acq.f` (acquisition controller), lint waivers in `rtl/lint/` |
 | `dv/tb/` | top-level testbenches: macro, ADC, APB and stream BFMs, reference models, scoreboards |
 | `dv/tests/` | test tasks and run lists, known issues in `known_issues.list` |
-| `dv/unit/` | own testbenches of the histogram engine, the sort network and the trigger engine's prefix, width, serial, interpolation and register units |
+| `dv/unit/` | own testbenches of the histogram engine, the sort network, the trigger engine's prefix, width, serial, interpolation and register units, and the acquisition controller's delay, trigger, writer, readout and register units |
 | `dv/gate/` | gate-level testbench for Icarus and the behavioural models of the ASAP7 macros |
-| `dv/scripts/` | NumPy recomputation of histograms, error statistics and trigger records |
+| `dv/scripts/` | NumPy recomputation of histograms, error statistics, trigger records and acquisition records |
 | `dv/mutants/` | the mutant table |
 | `doc/` | interface and microarchitecture of each block, design review, verification, formal proofs |
 | `formal/` | SymbiYosys harnesses, bound simulation checkers, eqy equivalence checks |
 | `syn/` | OpenROAD flow configuration, constraints, timing script and layout report check |
 | `sw/` | C register headers |
-| `scripts/` | regression, elaboration, proof and mutant runners, coverage report, reciprocal table generator |
+| `scripts/` | regression, elaboration, proof and mutant runners, coverage report, reciprocal table generator, register header check |
 
 ## Running
 
@@ -150,16 +207,16 @@ and need `FLOW_HOME` (the OpenROAD flow scripts) where they use the flow.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds of both tops, and the check of the generated reciprocal table |
-| `make elab` | Yosys elaboration of both builds of both tops with no latch, loop, undriven or multiply driven net |
-| `make test` | every run in `dv/tests/regress.list`, `regress_b.list`, `trig_unit.list` and `trig_regress.list`, both builds, with assertions on and random initial state (`COVERAGE=1` adds coverage) |
+| `make lint` | Verilator `-Wall` and slang on both builds of the three tops, the check of the generated reciprocal table, and the check of the acquisition controller's C header against its register map |
+| `make elab` | Yosys elaboration of both builds of the three tops with no latch, loop, undriven or multiply driven net |
+| `make test` | every run in `dv/tests/regress.list`, `regress_b.list`, `trig_unit.list`, `trig_regress.list`, `acq_unit.list`, `acq_regress.list` and `acq_regress_b.list`, both builds, with assertions on and random initial state (`COVERAGE=1` adds coverage) |
 | `make coverage` | the same runs with line, branch and cover-point coverage, checked against the targets for each block |
 | `make formal` | every SymbiYosys proof in `formal/` and the eqy equivalence checks of the waived mutants |
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test |
 | `make test-long` | the long tier in `dv/tests/regress_long.list` |
-| `make synth BUILD_SIZE=large` | synthesis for ASAP7 and timing at 450 MHz at the slow corner, before placement (`small` for the small build, `UNIT=ctdc_trig_top` for the trigger engine) |
-| `make pnr` | layout of the seven units one by one at the small-build parameters (`UNIT=ctdc_drift` for one, `UNIT=ctdc_top` for the whole block), each ended by the report check `syn/check.py` |
-| `make gate` | the small build's synthesized netlist in Icarus from an unknown state |
+| `make synth BUILD_SIZE=large` | synthesis for ASAP7 and timing at 450 MHz at the slow corner, before placement (`small` for the small build, `UNIT=ctdc_trig_top` for the trigger engine, `UNIT=ctdc_acq_top` for the acquisition controller) |
+| `make pnr` | layout of the seven units one by one at the small-build parameters (`UNIT=ctdc_drift` for one, `UNIT=ctdc_top` for the whole block, `UNIT=ctdc_trig_top BUILD_SIZE=large` for the whole trigger engine), each ended by the report check `syn/check.py` |
+| `make gate` | the synthesized small-build netlists of Crescent-TDC and the trigger engine in Icarus from an unknown state, each on one top-level test (`UNIT=` selects one) |
 
 ## Measured results
 
