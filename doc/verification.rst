@@ -667,6 +667,9 @@ Test                       Checks
 ``acq_corner_refuse``      CLEAR and layout writes refused while records are queued or a
                            packet is in flight
 ``acq_corner_busy``        a judgement and a close in one cycle
+``acq_corner_dead``        the dead time after a record ending in word R1: a trigger on sample
+                           32 x (R1 + 1) + PRE - 1 is early, one on 32 x (R1 + 1) + PRE is
+                           accepted, with F counted from word R1 + 1
 ``acq_corner_reset``       reset mid-record and mid-packet with an access in cycle 0 after it
 ``acq_system``             the trigger engine and the controller on one ADC stream, the engine
                            in edge mode, DELAY 20: every record's sample PRE is the sample of

@@ -636,6 +636,60 @@ task automatic corner_busy_test();
   min_records = 4;
 endtask
 
+// DEAD TIME
+// Every trigger is judged in the writer cycle of its own word. After a record whose last word is
+// R1, a trigger on sample 32 x (R1 + 1) + PRE - 1 is early and one on 32 x (R1 + 1) + PRE is
+// taken, with F counted from word R1 + 1: the next segment loses no cycle at the close.
+task automatic corner_dead_test();
+  localparam int unsigned Pre = 100;
+  localparam int unsigned Rec = 256;
+  longint unsigned w;
+  longint unsigned edge_sample;
+  longint unsigned word;
+  longint          p;
+  longint          q;
+  acq_window_t     win;
+  acq_window_t     next;
+  int unsigned     taken;
+  acq_dump_start("acq_corner_dead");
+  start_run(random_base());
+  set_layout(5, Pre, Rec, 0, BfmDelay);
+  ctrl(1'b1, 1'b1);
+  wait_cycles(80);
+  taken = 0;
+  for (int i = 0; i < 8; i++) begin
+    w = next_word() + 40;
+    win = acq_window(sample_of(w, $urandom % 32), Pre, Rec);
+    p = trig_at(win.t, BfmLag);
+
+    // First sample of the next pre-window that the next segment can hold
+    edge_sample = ((win.r1 + 1) << 5) + Pre - ((i % 2 == 0) ? 1 : 0);
+    next = acq_window(edge_sample, Pre, Rec);
+    word = next.t >> 5;
+    q = trig_at(next.t, BfmLag);
+    wait_judged(p);
+    acq_expect(p, OutAccepted, "record before the dead time");
+    taken++;
+    wait_judged(q);
+    if (i % 2 == 0) begin
+      acq_expect(q, OutEarly, "one sample inside the dead time", signed_cyc(word - next.r0),
+                 int'(signed_cyc(word - win.r1)));
+    end else begin
+      acq_expect(q, OutAccepted, "first sample after the dead time", signed_cyc(word - next.r0),
+                 int'(signed_cyc(word - win.r1)));
+      acq_wait_closed("record after the dead time");
+      taken++;
+    end
+    wait_cycles(20);
+  end
+  ctrl(1'b0, 1'b1);
+  drain();
+  read_counters();
+  acq_expect_counter(CntEarly, 4, "EARLY_COUNT");
+  acq_dump_check();
+  min_records = int'(taken);
+endtask
+
 // RESET MID-RECORD AND MID-PACKET
 // Each reset is followed by an access set up in cycle 0, answered in cycle 2.
 task automatic corner_reset_test();
@@ -700,6 +754,7 @@ task automatic run_corner_test(input string name, inout bit found);
     "acq_corner_abort": corner_abort_test();
     "acq_corner_refuse": corner_refuse_test();
     "acq_corner_busy": corner_busy_test();
+    "acq_corner_dead": corner_dead_test();
     "acq_corner_reset": corner_reset_test();
     default: return;
   endcase
