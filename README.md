@@ -302,8 +302,7 @@ and 70,000 to 150,000 for the small one.
 
 ### Digital trigger engine
 
-The trigger engine's figures were measured on the present tree. Its layout
-and the gate-level check of its netlist have not been run.
+The trigger engine's figures were measured on the present tree.
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
@@ -311,16 +310,44 @@ and the gate-level check of its netlist have not been run.
 | Throughput | one word per channel every cycle, no stall | every word judged in every run, no ready on any port | `make test`, both builds |
 | Tests | every mode, arming mode, command and corner case | 47 tests on each build, 94 of 94 runs pass, and the five unit testbenches pass | `make test` (`trig_regress.list`, `trig_unit.list`) |
 | Independent check | NumPy recomputes the triggers from the dumped samples | agrees with every record of the 16 edge, pulse-width, runt and serial runs; interpolation error against the analog crossing with 8-bit codes and noise: rms 10 to 26 ps per run, peak 67 ps (one sample is 69.4 ps) | `make test` (`dv/scripts/ctdc_trig_check.py`) |
-| Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +727 ps (register to register +1,031 ps), large build; +742 ps (+999 ps), small build | `make synth UNIT=ctdc_trig_top` |
-| Size | | large build 53,614 cells, 7,665 um2; small build 51,806 cells, 7,331 um2; no macros | `make synth UNIT=ctdc_trig_top` |
-| Formal proofs | | prefix scan, front states and crossings, accept spacing and forcing rules, input-to-record latency and increasing timestamps proved by k-induction (yices); the serial qualifier's proof did not close (known issues) | `make formal` |
+| Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +727 ps (register to register +1,031 ps), large build; +724 ps, small build | `make synth UNIT=ctdc_trig_top` |
+| Size | | large build 53,614 cells, 7,665 um2; small build 51,531 cells, 7,295 um2; no macros | `make synth UNIT=ctdc_trig_top` |
+| Clock, after layout | 450 MHz, WC and BC | LAYOUT_RESULT | `make pnr UNIT=ctdc_trig_top BUILD_SIZE=large` |
+| Gate level | known control outputs from X, one top-level test | every control output known for all 789 cycles after reset; 135 records (2 forced, 7 on lane 0, one wrapping at cycle 0) bit for bit and exactly 14 cycles after their input register, 69 APB checks; 80 to 88 s in Icarus | `make gate UNIT=ctdc_trig_top`, small build |
+| Formal proofs | | prefix scan, front states and crossings, accept spacing and forcing rules, input-to-record latency and increasing timestamps (yices), and the serial qualifier's clock count, compaction and history against a sequential shift (bitwuzla), all by k-induction | `make formal` |
 | Coverage | 90% of lines and branches of the trigger units, every cover point | 99.9% of lines (728 of 729), 99.0% of branches (283 of 286), every cover point hit | `make ci` (`make coverage`) |
+| Mutants | at least 12 rows, each killed by a named test, at most one waived with a proof | 12 rows: 11 killed, M41 waived and proved equivalent by a SymbiYosys miter in `make formal` | `make mutants` |
 
 Both builds are above the plan's estimate of 25,000 to 40,000 cells. In the
 large build's synthesis report the width qualifier (32 lanes of 24-bit widths
 and compares, held over two stages) takes 32% of the area, the front 21%, the
 serial qualifier 15%, the accept unit 12%, the interpolation 10% and the
 registers 10%.
+
+### Acquisition-memory controller
+
+The controller's figures were measured on the present tree. It has not been
+laid out, its netlist has not been run at gate level and it has no proofs
+yet, so it is not part of a release.
+
+| Target | Requirement | Measured | Measured by |
+|---|---|---|---|
+| Write rate | one word per channel in every valid cycle, no stall or refusal | every valid word written in every run; the writer has no ready and no refusal path | `make test` (`acq_*.list`), both builds |
+| Readout, TREADY high, acquisition stopped | one beat a cycle apart from the specified idle cycles | 1 idle cycle after the header beat when off = 0 and 2 otherwise, none between channel blocks when off = 0 and 1 otherwise, none inside a block, at most 5 in a packet (large) and 3 (small); 2 idle cycles from a packet's last beat to the next header | `make test` (`acq_stream`), both builds |
+| Readout, TREADY high, acquisition running | at most 3 + 2 x (channels - 1) idle cycles a packet, plus one per bank-phase break | after the header 2 or 3 (large), 1 to 3 (small); between blocks 1 (large), 0 or 2 (small); inside a block 1 in 3 of 61 packets (large) and 2 of 60 (small); at most 6 in a packet (bound 9) and 5 (bound 5) | `make test` (`acq_stream`), both builds |
+| Dead time | the PRE samples of the next pre-window and the rest of word R1, no cycle lost | a trigger on sample 32 x (R1 + 1) + PRE - 1 is early and one on 32 x (R1 + 1) + PRE is taken, with F counted from word R1 + 1, in 8 records on each build | `make test` (`acq_corner_dead`), both builds |
+| Header | on the port 3 cycles after the close when the readout is idle | every header checked against its earliest cycle and deadline | `make test`, both builds |
+| Tests | every outcome, setting, command, both sources and the corner cases | 25 top-level tests on each build and 13 unit testbench runs, 63 of 63 runs pass | `make test` (`acq_unit.list`, `acq_regress.list`, `acq_regress_b.list`) |
+| Independent check | NumPy rebuilds the records from the dumped samples and triggers | agrees with every header and data beat of every dumped run (514 records over the 34 runs of the second list) | `make test` (`dv/scripts/ctdc_acq_check.py`) |
+| Coverage | | 100% of lines (698 of 698), 99.6% of branches (239 of 240), every cover point of the controller hit | `make coverage` over the controller's lists |
+| Mutants | | 14 rows, two from each unit: 12 killed by unit tests and `acq_smoke`, M60 and M64 surviving as known issues (equivalent by reading) | `make mutants` |
+| Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +476 ps (input to register; register to register +1,047 ps) | `make synth UNIT=ctdc_acq_top BUILD_SIZE=large` |
+| Size | | 37,787 cells, 40,338 um2 with 19 macros (eight fakeram7_256x256, eight fakeram7_64x256, one fakeregfile_128x64, two fakeregfile_64x64) | `make synth UNIT=ctdc_acq_top BUILD_SIZE=large` |
+
+The large build is above the plan's estimate of 15,000 to 30,000 cells. The
+delay line (input register, even-delay and bypass register and output
+multiplexers, 11,844 cells) and the readout (output FIFO of four beats, output
+register, previous word and rotator, 12,552 cells) take most of it.
 
 ## Known issues
 
