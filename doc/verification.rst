@@ -224,14 +224,15 @@ Cover points take no waiver.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 50 one-line faults, 25 in
-control logic and 25 in data logic. The first draw of 30 rows gave four or five
+The mutant table ``dv/mutants/mutants.tsv`` holds 64 one-line faults, 32 in
+control logic and 32 in data logic. The first draw of 30 rows gave four or five
 to each of the seven units. Two later draws were restricted to named files with
 ``scripts/mutants.py draw --files``, and each took half its rows from control
 logic. They added six rows from the interrupt and LUT window parts of the
 register block (M31 to M36) and two from the check of a loaded table (M37 and
 M38). Six more draws took two rows, one of each kind, from each unit of the
-trigger engine (M39 to M50). The lines were drawn with ``shuf`` from a fixed
+trigger engine (M39 to M50), and seven more from each unit of the acquisition
+controller (M51 to M64). The lines were drawn with ``shuf`` from a fixed
 random source, and each fault was taken from a fixed list of operators. Each
 row gives the file, line, old text, new text, the run-list line of the test
 that catches it and, for a survivor, the reason it is waived. Later draws only
@@ -264,7 +265,7 @@ Row Line                           Kind    Test
 === ============================== ======= ==================================
 M39 ``ctdc_trig_front.sv:140``     control ``unit_trig_prefix large 1``
 M40 ``ctdc_trig_front.sv:210``     data    ``unit_trig_prefix large 1``
-M41 ``ctdc_trig_width.sv:213``     data    survives, listed as a known issue
+M41 ``ctdc_trig_width.sv:213``     data    survives, waived with a proof
 M42 ``ctdc_trig_width.sv:335``     control ``unit_trig_prefix large 1``
 M43 ``ctdc_trig_serial.sv:152``    control ``unit_trig_serial large 1``
 M44 ``ctdc_trig_serial.sv:168``    data    ``unit_trig_serial large 1``
@@ -280,9 +281,40 @@ M45 survived ``trig_random``, whose auto-mode stretches are short, and is
 caught by the auto timeout test, where the timer must count words outside the
 holdoff. M41 changes the reset value of the negative runt flag. The flag is
 read only together with the restart bit, and the first valid word after reset
-is always a restart, so the fault cannot reach an output. Neither an eqy
-partition proof nor a SymbiYosys miter of the front and two width copies
-closed, so the row stays a survivor and is named in the known-issues list.
+is always a restart, so the fault cannot reach an output. A SymbiYosys miter
+of the width unit and its mutant copy proves this under two facts of the
+front, which a second proof shows (Crescent-TDC formal proofs, Equivalent
+mutants), so the row is the trigger engine's one waiver.
+
+The acquisition controller's rows run against the unit testbenches, and the
+memory unit's against ``acq_smoke``.
+
+=== ============================== ======= ==================================
+Row Line                           Kind    Test
+=== ============================== ======= ==================================
+M51 ``ctdc_acq_trig.sv:168``       data    ``unit_acq_trig large 1``
+M52 ``ctdc_acq_trig.sv:176``       control ``unit_acq_trig large 1``
+M53 ``ctdc_acq_delay.sv:88``       control ``unit_acq_delay large 1``
+M54 ``ctdc_acq_delay.sv:154``      data    ``unit_acq_delay large 1``
+M55 ``ctdc_acq_write.sv:355``      data    ``unit_acq_write large 1``
+M56 ``ctdc_acq_write.sv:368``      control ``unit_acq_write large 1``
+M57 ``ctdc_acq_seg.sv:120``        data    ``unit_acq_write large 1``
+M58 ``ctdc_acq_seg.sv:147``        control ``unit_acq_write large 1``
+M59 ``ctdc_acq_mem.sv:45``         control ``acq_smoke large 1``
+M60 ``ctdc_acq_mem.sv:50``         data    survives, listed as a known issue
+M61 ``ctdc_acq_read.sv:261``       control ``unit_acq_read large 1``
+M62 ``ctdc_acq_read.sv:274``       data    ``unit_acq_read large 1``
+M63 ``ctdc_acq_regs.sv:355``       data    ``unit_acq_regs large 1``
+M64 ``ctdc_acq_regs_stat.sv:122``  control survives, listed as a known issue
+=== ============================== ======= ==================================
+
+M60 changes the reset value of the register that selects the read data of a
+granted read, and M64 that of the register that finds the rise of the ring's
+done flag. The readout uses read data only in the cycle after a grant, which
+loads the register, and the done flag is itself 0 after reset, so neither
+fault can reach an output. Neither has a proof yet. An eqy run over the whole
+controller, which both need because each unit's own outputs do differ, was
+stopped after 11 minutes with a quarter of its 40,000 partitions proved.
 
 ``make mutants`` copies ``rtl/``, ``dv/``, ``scripts/`` and ``formal/`` into
 ``build/mutants/<id>``, applies the row to the copy and runs its test line
@@ -290,11 +322,12 @@ through ``scripts/regress.sh`` with a limit of 900 s. The C++ model of a mutant
 is built without optimization (``CXX_OPT=-O0``), because the build takes longer
 than the short run. A row is killed when that run fails. The run fails when a
 row survives without a waiver or a known-issue line, no longer builds, times
-out or has lost its line, and when more than two rows are waived. A survivor
+out or has lost its line, and when a block has more waived rows than it may
+(two of Crescent-TDC, one of each companion block). A survivor
 named in ``dv/tests/known_issues.list`` is reported as such and does not fail
-the run. The two waived rows, M07 and M25,
-are proved equivalent by eqy in ``make formal`` (Crescent-TDC formal proofs,
-Equivalent mutants). ``scripts/mutants.py follow --since REV`` moves rows whose
+the run. The three waived rows, M07 and M25 of Crescent-TDC and M41 of the
+trigger engine, are proved equivalent in ``make formal`` (Crescent-TDC formal
+proofs, Equivalent mutants). ``scripts/mutants.py follow --since REV`` moves rows whose
 lines have moved, and ``scripts/mutants.py check`` only lints each mutant on
 both builds.
 
