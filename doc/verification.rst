@@ -354,6 +354,18 @@ checks the following:
 It passes only with at least 50 events, 500 checked cycles after reset and 3
 in reset.
 
+``make gate`` also runs the trigger engine's small netlist from ``make synth
+UNIT=ctdc_trig_top BUILD_SIZE=small`` (``UNIT=`` selects one of the two). Its
+testbench ``dv/gate/ctdc_trig_gate_tb.v`` starts from X, programs edge mode on
+either slope (threshold 120, hysteresis 12, holdoff 100) on channel 1 with
+channel 0 as a decoy, and drives 640 words with three gaps. Its own model,
+written from the specification's formulas, computes every record before the
+run. It checks that every control output is known after reset and that
+``trig_o`` is zero while not valid, every record bit for bit exactly 14 cycles
+after its input register (135 records, two of them forced, seven on lane 0
+and one wrapping at cycle 0), and 69 APB answers (reset values, a refused
+APPLY, answer cycles, FORCE, counters, the LAST_TS snapshot and ``irq_o``).
+
 Formal proofs
 -------------
 
