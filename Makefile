@@ -26,14 +26,15 @@ MUTANT_UNITS ?= ingress,lut,drift,merge,hist,cdf,seq,trig_front,trig_width,trig_
 
 # The CI regression is the coverage run. Its testbenches are built first, so that every mutant
 # build finds the unchanged objects in the compiler cache. The proofs use little more than one
-# core, so they run beside the simulation runs and then beside the mutant rows.
+# core, so they run beside the simulation runs and then beside the mutant rows. A proof has the
+# tightest time limit, so the simulation runs below it in priority.
 ci: COVERAGE = 1
 ci: lint elab
 	bash scripts/regress.sh --coverage --build-only $(BUILD)/sim $(RUN_LISTS)
 	$(MAKE) -k -j2 formal test-mutants COVERAGE=1
 
-test-mutants: test
-	$(MAKE) mutants
+test-mutants:
+	nice -n 5 $(MAKE) test && nice -n 5 $(MAKE) mutants
 
 # LINT
 lint:
