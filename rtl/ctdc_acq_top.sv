@@ -42,6 +42,8 @@ module ctdc_acq_top
     output logic                  irq_o
 );
 
+  `include "ctdc_assert.svh"
+
   // BUILD CHECKS
   if (!((NumCh == 4 && NumTdc == 8) || (NumCh == 2 && NumTdc == 2))) begin : gen_bad_build
     $error("NumCh and NumTdc must be 4 and 8 or 2 and 2");
@@ -230,5 +232,15 @@ module ctdc_acq_top
       .read_free_i   (read_free),
       .irq_o         (irq_o)
   );
+
+  // ASSERTIONS
+  `CTDC_ASSERT_KNOWN(StreamValidKnown_A, axis_tvalid_o)
+  `CTDC_ASSERT_KNOWN(StreamBeatKnown_A,
+                     axis_tvalid_o ? {axis_tdata_o, axis_tuser_o, axis_tlast_o} : '0)
+  `CTDC_ASSERT_KNOWN(ApbKnown_A, {pready_o, pslverr_o, irq_o})
+  `CTDC_ASSERT(StreamHeld_A, axis_tvalid_o && !axis_tready_i |=> axis_tvalid_o && $stable(
+               {axis_tdata_o, axis_tuser_o, axis_tlast_o}))
+  `CTDC_ASSERT(WriteWinsBank_A,
+               !(mem_write.valid && mem_grant && mem_write.addr[0] == mem_addr[0]))
 
 endmodule
