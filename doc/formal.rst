@@ -20,7 +20,7 @@ and a concurrent one otherwise, so the proof and the simulation check one text.
 output in ``build/formal``. It prints one line per proof with its status and
 time and a summary line, and it fails on anything but PASS. A file with tasks
 gives one proof per task, named after the file and the task. A proof that runs
-past 600 s (``FORMAL_TIMEOUT``) is reported as TIMEOUT and fails.
+past 1,200 s (``FORMAL_TIMEOUT``) is reported as TIMEOUT and fails.
 
 Method
 ------
@@ -647,7 +647,9 @@ Proof                     Status Time
 ========================= ====== =====
 
 The timestamp proof is the slow one. It took 225 s while two other proofs ran
-beside it, so the time limit of ``scripts/formal.sh`` is 600 s.
+beside it and 113 s in a CI run on six cores, but it did not finish in 600 s in
+a CI run pinned to two cores, where the simulation runs share the cores with
+the proofs. The time limit of ``scripts/formal.sh`` is therefore 1,200 s.
 
 Each proof was also run once against a planted fault in a copy of its unit,
 outside the flow, and none of them passed. Lanes below ``remain`` blocked one

@@ -4,7 +4,9 @@
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$(mkdir -p "${1:-build/formal}" && cd "${1:-build/formal}" && pwd)
-limit=${FORMAL_TIMEOUT:-600}
+# A proof that alone takes 110 to 230 s took more than 600 s on two cores beside the simulation
+# runs, so the limit guards against a hang with room for a small machine.
+limit=${FORMAL_TIMEOUT:-1200}
 export TMPDIR=/tmp
 
 passed=0
