@@ -25,20 +25,28 @@ APB4 registers.
  APB4 ------> seq: registers, arming state machines, calibration scheduler, interrupts ---> arms, irq_o
 ```
 
-## Release 1.0
+## Releases
 
 Crescent-TDC is at release 1.0, and its ID register reads 0x43540100 (block
 code "CT", version 1.0). Every feature of the requirements is built, and the
 known-issues list holds no data corruption, hang or missing feature of it.
-Since the release its RTL has changed only in assertion labels, which now
-follow one rule. The digital trigger engine below is built and tested at its
-top level but is not yet released: its layout and gate-level check have not
-been run. The tools were Verilator 5.052, slang 11.0,
-Yosys 0.69 with its slang front end, SymbiYosys 0.68 with eqy and the yices,
-bitwuzla, boolector and abc engines, Icarus Verilog 13.0, Python 3 with NumPy,
-and OpenROAD 26Q2 with the OpenROAD flow scripts and their ASAP7 platform,
-whose fakeram7_2048x39 SRAM and fakeregfile_64x64 register-file models stand
-in for the memories.
+Since that release its RTL has changed only in assertion labels, which now
+follow one rule, and in the RAM wrappers, which gained the acquisition
+controller's macro shapes without changing the TDC's.
+
+Release 1.1 adds the digital trigger engine below, whose ID register reads
+0x54470100 (block code "TG", version 1.0). It is laid out whole at 450 MHz,
+its netlist passes the gate-level check, and its proofs, coverage and mutants
+meet their targets (results below). The acquisition-memory controller is
+built and tested at its top level but is not part of a release: its layout,
+gate-level check and proofs have not been run.
+
+The tools were Verilator 5.052, slang 11.0, Yosys 0.69 with its slang front
+end, SymbiYosys 0.68 with eqy and the yices, bitwuzla, boolector and abc
+engines, Icarus Verilog 13.0, Python 3 with NumPy, gcc for the register header
+check, ccache for the CI builds, and OpenROAD 26Q2 with the OpenROAD flow
+scripts and their ASAP7 platform, whose fakeram7 SRAM and fakeregfile
+register-file models stand in for the memories.
 
 ## Features
 
@@ -222,9 +230,11 @@ and need `FLOW_HOME` (the OpenROAD flow scripts) where they use the flow.
 
 Each figure names the target that measured it and the build it came from.
 The simulation figures come from the fixed seeds of the run lists. Every
-figure was measured on the release's RTL, constraints and flow settings, or
-on the present tree where the row says so (the RTL of Crescent-TDC differs
-from the release only in assertion labels).
+figure was measured on the release's RTL, constraints and flow settings,
+except the rows for formal proofs, coverage, mutants and CI time, which come
+from one `bash .ci/run` of the present tree with all three blocks (the RTL of
+Crescent-TDC differs from the release only in assertion labels and the RAM
+wrappers' new shapes).
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
@@ -237,10 +247,10 @@ from the release only in assertion labels).
 | Clock, after layout | 450 MHz, WC and BC | every unit passes at both corners (layout table below) | `make pnr` |
 | Size | | large build 150,406 cells, 90,665 um2, 20 SRAM and 18 register-file macros; small build 48,267 cells, 27,975 um2, 12 macros | `make synth` |
 | Gate level | known control outputs from X, one top-level test | every control output known for 5,376 cycles after reset; 76 events exactly 72 cycles after capture with the specified timestamps and stream records | `make gate`, small build |
-| Formal proofs | | 19 SymbiYosys proofs by k-induction (yices), the time order of the stream through the whole merge among them (five tasks, small build), and 2 eqy equivalence checks pass; with the trigger engine's five proofs, 26 of 26 in 408 s, measured on the present tree | `make formal` (in `bash .ci/run`) |
-| Coverage | 90% of lines and branches, every cover point | 95.3% of lines, 98.6% of branches of Crescent-TDC's RTL, every cover point of both blocks (108 of 108) hit, over 166 of 166 passing runs of both blocks, every exclusion with its reason in `dv/coverage_waivers.txt`, measured on the present tree | `make ci` (`make coverage`) |
-| Mutants | 30, at most two waived | 50 rows of both blocks: 47 killed, 2 waived (M07 and M25, each proved equivalent by eqy in `make formal`), M41 of the trigger engine surviving as a known issue; measured on the present tree, M49 on its own after its line moved | `make mutants` |
-| CI time | about 30 minutes | 48.5 minutes on eight cores for lint, elab, 166 runs with coverage, 26 proofs and 50 mutant rows (the run stopped on M49's moved line, which was then followed and run on its own) | `bash .ci/run` |
+| Formal proofs | | 19 SymbiYosys proofs by k-induction (yices), the time order of the stream through the whole merge among them (five tasks, small build), and 2 eqy equivalence checks pass; with the trigger engine's ten proofs, 31 of 31 in 394 s | `make formal` (in `bash .ci/run`, six cores) |
+| Coverage | 90% of lines and branches, every cover point | 95.3% of lines (1,641 of 1,722), 98.6% of branches (696 of 706) of Crescent-TDC's RTL, every cover point of the three blocks (154 of 154) hit, over 229 of 229 passing runs, every exclusion with its reason in `dv/coverage_waivers.txt` | `make ci` (`make coverage`) |
+| Mutants | 30, at most two waived | 64 rows of the three blocks: 59 killed, 3 waived (M07 and M25 of Crescent-TDC by eqy, M41 of the trigger engine by a miter, all in `make formal`), M60 and M64 of the acquisition controller surviving as known issues | `make mutants` (in `bash .ci/run`) |
+| CI time | about 30 minutes on eight cores, under 90 minutes on two | 25.8 minutes (1,547 s) pinned to six of the eight cores, for lint, elab, 229 runs with coverage, 31 proofs and 64 mutant rows; on two cores not met (see known issues) | `bash .ci/run` |
 
 Per-channel errors of the eight-channel runs, in ps:
 
@@ -312,11 +322,21 @@ The trigger engine's figures were measured on the present tree.
 | Independent check | NumPy recomputes the triggers from the dumped samples | agrees with every record of the 16 edge, pulse-width, runt and serial runs; interpolation error against the analog crossing with 8-bit codes and noise: rms 10 to 26 ps per run, peak 67 ps (one sample is 69.4 ps) | `make test` (`dv/scripts/ctdc_trig_check.py`) |
 | Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +727 ps (register to register +1,031 ps), large build; +724 ps, small build | `make synth UNIT=ctdc_trig_top` |
 | Size | | large build 53,614 cells, 7,665 um2; small build 51,531 cells, 7,295 um2; no macros | `make synth UNIT=ctdc_trig_top` |
-| Clock, after layout | 450 MHz, WC and BC | LAYOUT_RESULT | `make pnr UNIT=ctdc_trig_top BUILD_SIZE=large` |
+| Clock, after layout | 450 MHz, WC and BC | whole large build flat: every net routed (65,347), no DRC violation, setup slack +379.6 ps (WC) and +592.7 ps (BC), hold slack +12.1 ps (WC) and +8.9 ps (BC) | `make pnr UNIT=ctdc_trig_top BUILD_SIZE=large` |
 | Gate level | known control outputs from X, one top-level test | every control output known for all 789 cycles after reset; 135 records (2 forced, 7 on lane 0, one wrapping at cycle 0) bit for bit and exactly 14 cycles after their input register, 69 APB checks; 80 to 88 s in Icarus | `make gate UNIT=ctdc_trig_top`, small build |
 | Formal proofs | | prefix scan, front states and crossings, accept spacing and forcing rules, input-to-record latency and increasing timestamps (yices), and the serial qualifier's clock count, compaction and history against a sequential shift (bitwuzla), all by k-induction | `make formal` |
 | Coverage | 90% of lines and branches of the trigger units, every cover point | 99.9% of lines (728 of 729), 99.0% of branches (283 of 286), every cover point hit | `make ci` (`make coverage`) |
 | Mutants | at least 12 rows, each killed by a named test, at most one waived with a proof | 12 rows: 11 killed, M41 waived and proved equivalent by a SymbiYosys miter in `make formal` | `make mutants` |
+
+The layout of the large build has 66,822 cells after repair (2,174 of them
+taps) in 8,537 um2 at 50% utilization. It took 2 h 39 min on four cores, 1 h 47
+min of it in the detailed router, which peaked at 19.0 GB. The first attempt
+stopped in clock-tree hold repair at the buffer limit (12,592 buffers, hold
+-223 ps at the ADC input registers), because the top's input minimum delays
+were taken from the ideal clock against a tree about 250 ps deep. Top inputs
+now take their delays from the propagated clock at one of the block's own
+flops, as unit inputs did, because in the chip one balanced tree clocks the
+driving register too (syn/constraint.sdc gives the reasons).
 
 Both builds are above the plan's estimate of 25,000 to 40,000 cells. In the
 large build's synthesis report the width qualifier (32 lanes of 24-bit widths
@@ -339,8 +359,8 @@ yet, so it is not part of a release.
 | Header | on the port 3 cycles after the close when the readout is idle | every header checked against its earliest cycle and deadline | `make test`, both builds |
 | Tests | every outcome, setting, command, both sources and the corner cases | 25 top-level tests on each build and 13 unit testbench runs, 63 of 63 runs pass | `make test` (`acq_unit.list`, `acq_regress.list`, `acq_regress_b.list`) |
 | Independent check | NumPy rebuilds the records from the dumped samples and triggers | agrees with every header and data beat of every dumped run (514 records over the 34 runs of the second list) | `make test` (`dv/scripts/ctdc_acq_check.py`) |
-| Coverage | | 100% of lines (698 of 698), 99.6% of branches (239 of 240), every cover point of the controller hit | `make coverage` over the controller's lists |
-| Mutants | | 14 rows, two from each unit: 12 killed by unit tests and `acq_smoke`, M60 and M64 surviving as known issues (equivalent by reading) | `make mutants` |
+| Coverage | 90% of lines and branches, every cover point | 100% of lines (693 of 693), 99.6% of branches (236 of 237), every cover point of the controller hit | `make ci` (`make coverage`) |
+| Mutants | | 14 rows, two from each unit: 12 killed by unit tests and `acq_smoke`, M60 and M64 surviving as known issues (equivalent by reading) | `make mutants` (in `bash .ci/run`) |
 | Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +476 ps (input to register; register to register +1,047 ps) | `make synth UNIT=ctdc_acq_top BUILD_SIZE=large` |
 | Size | | 37,787 cells, 40,338 um2 with 19 macros (eight fakeram7_256x256, eight fakeram7_64x256, one fakeregfile_128x64, two fakeregfile_64x64) | `make synth UNIT=ctdc_acq_top BUILD_SIZE=large` |
 
@@ -354,15 +374,15 @@ register, previous word and rotator, 12,552 cells) take most of it.
 Known issues, missed targets and features not yet built are listed, each with
 its reason, in `dv/tests/known_issues.list`. There are three:
 
-- The serial qualifier of the trigger engine is checked against a
-  sequential shift register in its unit testbench, but its proof did not
-  close.
-- Mutant M41 (the reset value of the negative runt flag) survives. It is
-  equivalent by reading, because the flag is only read together with the
-  restart of the first valid word, but its equivalence proof did not close.
-- `make ci` takes about 48 minutes on eight cores against an aim of about
-  half an hour, since the trigger engine's tests and twenty more mutant rows
-  joined it.
+- `make ci` is not yet under 90 minutes on two cores. On eight cores it
+  takes about half an hour (25.8 minutes pinned to six cores), but pinned to
+  two cores it had finished only the builds, the proofs and 82 of 229
+  simulation runs after 58 minutes, and the timestamp proof ran past its
+  600 s limit beside the simulation runs there (the limit is now 1,200 s).
+- Mutants M60 and M64 of the acquisition controller (reset values of a read
+  bank select and of a done edge register) survive. Both are equivalent by
+  reading, because neither register is read before it is loaded, but neither
+  has a proof yet.
 
-The trigger engine has not been laid out and its netlist has not been run at
-gate level, so it is not part of a release.
+The acquisition controller has not been laid out, its netlist has not been
+run at gate level and it has no proofs yet, so it is not part of a release.
