@@ -318,9 +318,10 @@ stopped after 11 minutes with a quarter of its 40,000 partitions proved.
 
 ``make mutants`` copies ``rtl/``, ``dv/``, ``scripts/`` and ``formal/`` into
 ``build/mutants/<id>``, applies the row to the copy and runs its test line
-through ``scripts/regress.sh`` with a limit of 900 s. The C++ model of a mutant
-is built without optimization (``CXX_OPT=-O0``), because the build takes longer
-than the short run. A row is killed when that run fails. The run fails when a
+through ``scripts/regress.sh`` with a limit of 900 s. A mutant's testbench is
+built with the same options as the coverage run, through the compiler cache in
+``build/ccache``, so only the generated files that the fault changes are
+compiled again. A row is killed when that run fails. The run fails when a
 row survives without a waiver or a known-issue line, no longer builds, times
 out or has lost its line, and when a block has more waived rows than it may
 (two of Crescent-TDC, one of each companion block). A survivor
