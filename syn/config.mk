@@ -33,19 +33,19 @@ ifeq ($(UNIT),ctdc_merge)
 endif
 ifeq ($(UNIT),ctdc_trig_top)
   param_names            =
-  param_trig             = $(trig_NumCh)
+  top_params             = $(trig_NumCh)
   # Yosys turns the 256 x 28 reciprocal table into a read-only memory and maps it to gates.
   # It holds constants, not state, so the RAM size limit does not apply to it.
   export SYNTH_MEMORY_MAX_BITS = 8192
 endif
 ifeq ($(UNIT),ctdc_acq_top)
   param_names            =
-  param_trig             = $(acq_params)
+  top_params             = $(acq_params)
 endif
 
 export DESIGN_NAME       = $(UNIT)
 export DESIGN_NICKNAME   = $(UNIT)_$(BUILD_SIZE)
-export VERILOG_TOP_PARAMS = $(foreach name,$(param_names),$(param_$(name))) $(param_trig)
+export VERILOG_TOP_PARAMS = $(foreach name,$(param_names),$(param_$(name))) $(top_params)
 
 # SOURCES
 export CTDC_ROOT        ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
