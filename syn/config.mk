@@ -85,6 +85,9 @@ else ifeq ($(UNIT),ctdc_top)
   export CORE_UTILIZATION ?= 25
 else ifeq ($(UNIT),ctdc_lut)
   export CORE_UTILIZATION ?= 20
+else ifeq ($(UNIT),ctdc_acq_top)
+  # Nineteen macros take 35,500 um2 of the controller's 40,300; the cells need room at their pins.
+  export CORE_UTILIZATION ?= 40
 else
   export CORE_UTILIZATION ?= 45
 endif
