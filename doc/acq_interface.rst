@@ -72,8 +72,9 @@ Port                Dir    Type                         Meaning
 =================== ====== ============================ ==============================================
 
 The types are those of the Crescent-TDC, trigger engine and controller
-packages. Every input is registered on entry and every output is driven from
-a flop.
+packages. Every input except ``axis_tready_i`` is registered on entry, and
+every output is driven from a flop. ``axis_tready_i`` acts in its own cycle,
+as the AXI4-Stream handshake needs.
 
 Samples and triggers
 --------------------
@@ -441,7 +442,9 @@ rises, FULL when STATUS.FULL rises, and ERROR by a refused ENABLE and by every
 count of BROKEN_COUNT or ABORTED_COUNT. A bit set by an event in cycle e is
 seen by reads with setup in cycle e + 1 or later, a W1C write and a set in the
 same cycle n + 1 leave it set, and ``irq_o`` is high from cycle e + 3 when
-the bit is enabled.
+the bit is enabled. For DONE and FULL, e is the cycle of the close that
+causes them (STATUS shows them a cycle earlier than IRQ_STATUS). For a refused
+ENABLE, e is the setup cycle n of the CTRL write.
 
 Where requests meet
 -------------------

@@ -25,7 +25,7 @@ p + 2   select                       the chosen trigger (lowest matching TDC lan
 p + 3   window low                   t[31:0] - PRE with its borrow, t[52:32], ENABLE (armed)
 p + 4   ``window_o``                 R0, off, N and the record fields
 p + 5   ``ctdc_acq_write`` distance  (W - R0)[23:0] with borrow, N - 5, run number
-p + 6   saturated distance           (W - R0) as 12 bits, saturated beyond +-1,023
+p + 6   saturated distance           (W - R0) as 12 bits, saturated to -1,024 .. 1,023
 p + 7   judgement                    d + 4 and N - 1 - d; outcome, accept and close-at-once
 ======= ============================ ==================================================
 
@@ -141,14 +141,14 @@ registers a cycle after they happen.
 ctdc_acq_seg
 ------------
 
-The ring is the read index, the number of complete and reading segments, a
-reading flag, the REC_COUNT tally with the done flag, and an availability
-register (a free segment exists and acquisition is not done). The filling
-segment is the read index plus the count, and it fills while ENABLE and the
-availability register are both set. A close and a free in one cycle both take
-effect. Both indices are taken modulo the number of segments of the present
-SEG_LOG2, so a SEG_LOG2 write after a drain keeps every address inside the
-memory.
+The ring is the read and fill indices, the number of complete and reading
+segments, a reading flag, a full flag, the REC_COUNT tally with the done flag,
+and an availability register (a free segment exists and acquisition is not
+done). The fill index is kept equal to the read index plus the count, and its
+segment fills while ENABLE and the availability register are both set. A
+close and a free in one cycle both take effect. Both indices are taken modulo
+the number of segments of the present SEG_LOG2, so a SEG_LOG2 write after a
+drain keeps every address inside the memory.
 
 ctdc_acq_mem
 ------------
@@ -181,9 +181,9 @@ word k + 1. The block's first word then only loads the previous word. The
 output register takes the header beat or the FIFO head, and it holds while
 TREADY is low. ``read_free_o`` is the acceptance of the last beat.
 
-Measured in the readout's own testbench with TREADY high, the idle cycles are
-1 (off = 0) or 2 (off not 0) after the header beat, and one more when the first
-request meets the writer's bank. Between channel blocks there is no idle cycle
+Measured in the readout's own testbench (``unit_acq_read`` in ``make test``)
+with TREADY high, the idle cycles are 1 (off = 0) or 2 (off not 0) after the
+header beat, and one more when the first request meets the writer's bank. Between channel blocks there is no idle cycle
 with off = 0 and one with off set, plus one for the bank phase when the block
 has an odd number of words while the writer writes. From the acceptance of a
 packet's last beat to the next header beat there are two idle cycles.
@@ -194,8 +194,8 @@ ctdc_acq_regs
 ``ctdc_acq_regs`` decodes the address in the setup cycle's register, holds
 the control and layout registers, applies the layout refusal, the ENABLE
 check and the CLEAR rule in cycle n + 1, and drives the response in cycle
-n + 2. ``ctdc_acq_regs_stat`` holds the counters, the sticky CFG_ERR, the
-interrupt status and enable, and ``irq_o``.
+n + 2. It also holds IRQ_ENABLE. ``ctdc_acq_regs_stat`` holds the counters,
+the sticky CFG_ERR, the interrupt status and ``irq_o``.
 
 Storage
 -------
