@@ -338,7 +338,7 @@ from cycle n + 2, and a read returns the value of cycle n + 1.
 ``pslverr_o`` is set for an unmapped address, a write to a read-only register,
 a refused layout write, a refused CLEAR and a refused ENABLE. An erroring write
 changes nothing, and ``prdata_o`` is 0 whenever ``pslverr_o`` is set.
-``pprot_i`` is ignored. Byte lanes with ``pstrb_i`` low are left unchanged on
+``pprot_i`` and ``paddr_i[1:0]`` are ignored. Byte lanes with ``pstrb_i`` low are left unchanged on
 writable registers and count as zero on W1C and command registers. Write-only
 registers read as 0, and bits outside the fields read as 0 and are ignored on
 writes.
