@@ -87,12 +87,19 @@ else ifeq ($(UNIT),ctdc_lut)
   export CORE_UTILIZATION ?= 20
 else ifeq ($(UNIT),ctdc_acq_top)
   # Nineteen macros take 35,500 um2 of the controller's 40,300; the cells need room at their pins.
-  export CORE_UTILIZATION ?= 40
+  export CORE_UTILIZATION ?= 30
 else
   export CORE_UTILIZATION ?= 45
 endif
 export PLACE_DENSITY    ?= 0.55
-export MACRO_PLACE_HALO  = 2 2
+# The controller's sixteen SRAMs have their pins (525 on the larger) on one edge. With a 2 um halo the macro
+# placer packed them side by side, and the buffers that repair put at their pins found no free
+# site within reach, so the controller's macros keep channels of 20 um.
+ifeq ($(UNIT),ctdc_acq_top)
+  export MACRO_PLACE_HALO = 10 10
+else
+  export MACRO_PLACE_HALO = 2 2
+endif
 
 # TIMING REPAIR
 # Repair works on estimated parasitics, so it overfixes a little to stay clean after extraction.
