@@ -60,23 +60,7 @@ module tb_ctdc_acq_delay;
       .word_o      (narrow_word)
   );
 
-  // RANDOM NUMBERS
-  int unsigned rng_state;
-
-  function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int unsigned rnd_range(int unsigned lo, int unsigned hi);
-    return lo + (rnd() % (hi - lo + 1));
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return (rnd() % 100) < percent;
-  endfunction
+  `include "ctdc_tb_rng.svh"
 
   function automatic cyc_t rnd_cycle();
     return {rnd(), rnd()};
@@ -321,10 +305,7 @@ module tb_ctdc_acq_delay;
 
     seed = 1;
     void'($value$plusargs("SEED=%d", seed));
-    rng_state = 32'h2545_F491 ^ (seed * 32'h0100_0193);
-    if (rng_state == 0) begin
-      rng_state = 1;
-    end
+    rng_seed(32'h2545_F491, seed);
 
     errors        = 0;
     checked_valid = 0;
@@ -408,16 +389,11 @@ module tb_ctdc_acq_delay;
   end
 
   // WATCHDOG
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > int'(MaxCycles)) begin
-        $display("TEST FAILED: watchdog after %0d cycles", cycle);
-        $fatal(1, "watchdog");
-      end
-    end
-  end
+  ctdc_tb_watchdog #(
+      .MaxCycles(MaxCycles)
+  ) u_watchdog (
+      .clk_i  (clk),
+      .cycle_o(cycle)
+  );
 
 endmodule

@@ -69,23 +69,7 @@ module tb_ctdc_acq_read #(
       .axis_tlast_o (tlast)
   );
 
-  // RANDOM NUMBERS
-  int unsigned rng_state;
-
-  function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int unsigned rnd_range(int unsigned lo, int unsigned hi);
-    return lo + (rnd() % (hi - lo + 1));
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return (rnd() % 100) < percent;
-  endfunction
+  `include "ctdc_tb_rng.svh"
 
   function automatic data_t rnd_data();
     data_t value;
@@ -724,10 +708,7 @@ module tb_ctdc_acq_read #(
 
     seed = 1;
     void'($value$plusargs("SEED=%d", seed));
-    rng_state = 32'h9E37_79B9 ^ (seed * 32'h0100_0193);
-    if (rng_state == 0) begin
-      rng_state = 1;
-    end
+    rng_seed(32'h9E37_79B9, seed);
 
     errors                = 0;
     cycle                 = 0;
@@ -859,17 +840,11 @@ module tb_ctdc_acq_read #(
   end
 
   // WATCHDOG
-  initial begin
-    int edges;
-    edges = 0;
-    forever begin
-      @(posedge clk);
-      edges++;
-      if (edges > int'(MaxCycles)) begin
-        $display("TEST FAILED: watchdog after %0d cycles", edges);
-        $fatal(1, "watchdog");
-      end
-    end
-  end
+  ctdc_tb_watchdog #(
+      .MaxCycles(MaxCycles)
+  ) u_watchdog (
+      .clk_i  (clk),
+      .cycle_o()
+  );
 
 endmodule

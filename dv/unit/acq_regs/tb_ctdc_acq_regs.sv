@@ -564,17 +564,11 @@ module tb_ctdc_acq_regs #(
   end
 
   // WATCHDOG
-  initial begin
-    int edges;
-    edges = 0;
-    forever begin
-      @(posedge clk);
-      edges++;
-      if (edges > int'(MaxCycles)) begin
-        $display("TEST FAILED: watchdog after %0d cycles", edges);
-        $fatal(1, "watchdog");
-      end
-    end
-  end
+  ctdc_tb_watchdog #(
+      .MaxCycles(MaxCycles)
+  ) u_watchdog (
+      .clk_i  (clk),
+      .cycle_o()
+  );
 
 endmodule

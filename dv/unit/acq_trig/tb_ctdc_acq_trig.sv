@@ -56,23 +56,7 @@ module tb_ctdc_acq_trig;
       .window_o(narrow_window)
   );
 
-  // RANDOM NUMBERS
-  int unsigned rng_state;
-
-  function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int unsigned rnd_range(int unsigned lo, int unsigned hi);
-    return lo + (rnd() % (hi - lo + 1));
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return (rnd() % 100) < percent;
-  endfunction
+  `include "ctdc_tb_rng.svh"
 
   // HISTORY
   // Inputs of the last cycles, by cycle number since reset.
@@ -330,10 +314,7 @@ module tb_ctdc_acq_trig;
 
     seed = 1;
     void'($value$plusargs("SEED=%d", seed));
-    rng_state = 32'h6C07_8965 ^ (seed * 32'h0100_0193);
-    if (rng_state == 0) begin
-      rng_state = 1;
-    end
+    rng_seed(32'h6C07_8965, seed);
 
     errors           = 0;
     checked_valid    = 0;
@@ -390,16 +371,11 @@ module tb_ctdc_acq_trig;
   end
 
   // WATCHDOG
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > int'(MaxCycles)) begin
-        $display("TEST FAILED: watchdog after %0d cycles", cycle);
-        $fatal(1, "watchdog");
-      end
-    end
-  end
+  ctdc_tb_watchdog #(
+      .MaxCycles(MaxCycles)
+  ) u_watchdog (
+      .clk_i  (clk),
+      .cycle_o(cycle)
+  );
 
 endmodule

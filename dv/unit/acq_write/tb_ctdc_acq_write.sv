@@ -79,19 +79,7 @@ module tb_ctdc_acq_write #(
       .status_o    (seg_status)
   );
 
-  // RANDOM NUMBERS
-  int unsigned rng_state;
-
-  function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int rnd_range(int lo, int hi);
-    return lo + int'(rnd() % unsigned'(hi - lo + 1));
-  endfunction
+  `include "ctdc_tb_rng.svh"
 
   function automatic bit chance_pm(int unsigned per_mille);
     return (rnd() % 1000) < per_mille;
@@ -824,10 +812,7 @@ module tb_ctdc_acq_write #(
   initial begin
     seed = 1;
     void'($value$plusargs("SEED=%d", seed));
-    rng_state = 32'h2545_F491 ^ (seed * 32'h9E37_79B9);
-    if (rng_state == 0) begin
-      rng_state = 1;
-    end
+    rng_seed(32'h2545_F491, seed, 32'h9E37_79B9);
     $display("tb_ctdc_acq_write NumCh %0d seed %0d", NumCh, seed);
 
     errors          = 0;
@@ -961,10 +946,11 @@ module tb_ctdc_acq_write #(
   end
 
   // WATCHDOG
-  initial begin
-    repeat (MaxCycles) @(posedge clk);
-    $display("TEST FAILED: watchdog after %0d cycles", MaxCycles);
-    $fatal(1, "watchdog");
-  end
+  ctdc_tb_watchdog #(
+      .MaxCycles(MaxCycles)
+  ) u_watchdog (
+      .clk_i  (clk),
+      .cycle_o()
+  );
 
 endmodule

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit
 rtl/ctdc_pkg.sv
 rtl/ctdc_ram_sp.sv
 rtl/ctdc_hist_pkg.sv

@@ -92,19 +92,7 @@ module tb_ctdc_hist;
       .result_o  (result)
   );
 
-  // RANDOM NUMBERS
-  int unsigned rng_state = 32'h2545_F491;
-
-  function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int unsigned rnd_range(int unsigned lo, int unsigned hi);
-    return lo + (rnd() % (hi - lo + 1));
-  endfunction
+  `include "ctdc_tb_rng.svh"
 
   // MONITOR
   // Every port is sampled once a cycle. From the start of a collection each cycle is

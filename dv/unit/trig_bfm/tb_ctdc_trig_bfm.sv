@@ -482,10 +482,11 @@ module tb_ctdc_trig_bfm;
   end
 
   // WATCHDOG
-  initial begin
-    repeat (MaxCycles) @(posedge clk);
-    $display("TEST FAILED: cycle watchdog after %0d cycles", MaxCycles);
-    $finish;
-  end
+  ctdc_tb_watchdog #(
+      .MaxCycles(MaxCycles)
+  ) u_watchdog (
+      .clk_i  (clk),
+      .cycle_o()
+  );
 
 endmodule
