@@ -658,3 +658,183 @@ proof, the restart rule of lane 0 removed failed the front proof, the prefix
 carry tied to 0 failed the prefix proof, and the winner cycle taken one
 stage early or the record valid taken one stage early failed the latency
 proof. The timestamp proof was not run against a planted fault.
+
+Acquisition controller: segments and records
+--------------------------------------------
+
+Two proofs cover the segment ring of ``ctdc_acq_top``. The ownership proof
+shows that the writer and the readout only touch the segments the ring gives
+them, and the record proof shows that every accepted trigger ends in exactly
+one way and that records are read in the order they were accepted. Both are
+k-inductions with smtbmc, run by ``scripts/formal.sh`` like the proofs above.
+The properties are written once, in ``formal/ctdc_acq_own_checks.sv``, whose
+``CTDC_CHECK`` macro gives immediate assertions in the proofs and concurrent
+ones in simulation.
+
+Harnesses
+~~~~~~~~~
+
+The ownership harness (``ctdc_acq_own_formal``) wires ``ctdc_acq_write``,
+``ctdc_acq_seg`` and ``ctdc_acq_read`` as in the top. The record harness
+(``ctdc_acq_record_formal``) keeps the writer and the ring and leaves the
+readout's start and free pulses free within the ring's contract, so the queue
+order holds for any packet timing. Neither harness has the trigger path, the
+delay line, the memories or the registers. Their outputs are free inputs
+within the contract below, and the header RAM data, the memory grant, the read
+data, RD_ENABLE, RD_MASK and TREADY are free in every cycle.
+
+We follow one segment of the ring in the record proof. The probe index is
+free and held for the whole trace, so the order holds for every segment. In
+simulation the checker is bound once per segment, 64 copies in all.
+
+The write side is stated on ``mem_write_o``, which carries the word of the
+cycle before. The checker therefore compares its address with the ring state
+of that cycle, so a write needs the segment to have been filling when its word
+was at the writer's input.
+
+=================== =============================================================== ===== =================================== ======== =====
+Proof               Properties                                                      Depth Size                                Engine   Time
+=================== =============================================================== ===== =================================== ======== =====
+``ctdc_acq_own``    a memory write lands in the segment that was filling, which is  2     SEG_LOG2 3 to 9 (1 to 64            yices    3 s
+                    the one after the complete and reading segments                       segments), 48-bit cycles, NumCh = 2
+\                   no memory write in the segment being read                       2     as above                            yices    3 s
+\                   a word request lies in the segment being read, while it is      2     as above                            yices    3 s
+                    reading, and that segment is not filling
+\                   the header read is of the queued segment at the read index      2     as above                            yices    3 s
+``ctdc_acq_record`` accepted less closed, abandoned and aborted records is 0 or 1   3     SEG_LOG2 3 to 9, 48-bit cycles,     bitwuzla 6 s
+                    and equals the record flag                                            NumCh = 1
+\                   a set record is resolved within 2 x SEG_WORDS - 1 cycles        3     as above                            bitwuzla 6 s
+\                   the header sequence number of a close counts the closes since   3     as above                            bitwuzla 6 s
+                    reset or CLEAR
+\                   a close queues the filling segment and writes its header there  3     as above                            bitwuzla 6 s
+\                   a close never lands in a complete or reading segment            3     as above                            bitwuzla 6 s
+\                   a packet starts on the segment queued first, the one whose      3     as above                            bitwuzla 6 s
+                    close number equals the packets started since reset or CLEAR
+\                   a free ends the packet of the segment being read                3     as above                            bitwuzla 6 s
+=================== =============================================================== ===== =================================== ======== =====
+
+Nothing is reduced beyond the channel count. NumCh only sets the width of
+the words and the channels the readout walks, and two channels give the
+readout a block change. The times are for each proof alone on one core of
+the shared machine under a load average of about 8. The record proof passes
+with yices too, in 26 s.
+
+Assumptions
+~~~~~~~~~~~
+
+============== ====================================================================== ==================================================
+Proof          Assumption                                                             Reason
+============== ====================================================================== ==================================================
+both           Reset is low in the first cycle and high after it                      Reset under traffic is covered by simulation
+both           Layout settings change only while ENABLE is clear and no segment is    Layout rule of the registers, asserted as
+               complete or reading, and not in the cycle after a start or CLEAR       ``LayoutOnlyWhenOpen_A``
+both           ENABLE rises exactly in the cycle after a start pulse, and a start     ENABLE check, asserted as ``StartEnables_A``,
+               only comes with ENABLE clear and a consistent set                      ``StartConsistent_A``
+both           CLEAR only with ENABLE clear, no packet in flight or starting, and     CLEAR rule, asserted as ``ClearOnlyWhenIdle_A``
+               RD_ENABLE clear or no segment queued
+both           Starts, CLEARs, ENABLE changes and layout changes at least three       An APB access takes three cycles
+               cycles apart
+both           An armed window had ENABLE set two cycles earlier and N = REC/32 +     Window stages of ``ctdc_acq_trig``, asserted as
+               (off != 0) with the REC of the cycle before                            ``WindowWordsRange_A``
+both           The contiguous bit of the stream info only with its valid bit          Delay line output
+record         A packet starts only with RD_ENABLE set on a queued segment, and its   Readout contract, asserted as
+               segment is freed in any later cycle                                    ``StartWhenQueued_A``, ``FreeWhileReading_A``
+============== ====================================================================== ==================================================
+
+Every other field of the window (R0, off, the timestamp, the overflow flag)
+and the cycle numbers and valid bits of the stream are free, so the
+judgement can take any outcome and a record can close at once or after any
+number of words.
+
+Induction support
+~~~~~~~~~~~~~~~~~
+
+Both harnesses read internal registers for their support assertions, so a
+rename in the three units must be followed there. The support ties
+
+* the ring's count, full flag and availability to each other, the fill index
+  to the read index plus the count, and the raw indices to each other when
+  the ring is empty,
+* the writer's record flag to a free segment, and its segment size copy and
+  slot mask to the setting while ENABLE is set,
+* in the ownership proof, the readout's packet flag to the ring's reading
+  flag, its segment base and slot mask to the read index and the setting, its
+  request slots to the slot mask, its FIFO pointers to the credits, and the
+  last beat of a packet to an empty path behind it,
+* in the record proof, N - 5, N - 1 - d and d of an armed trigger in the
+  three distance stages to SEG_WORDS, and the record countdown plus the
+  record's age to 2 x SEG_WORDS - 1.
+
+The settings are also asserted to pass the ENABLE check whenever ENABLE is set
+or a segment is in use. The queue checker's own support (``QueueCount_A``,
+``ProbeHeld_A``, ``ProbeReading_A``, ``ProbeStamp_A``) places the probe in the
+ring and runs in simulation with the other checks.
+
+Simulation checkers
+~~~~~~~~~~~~~~~~~~~
+
+The checkers are bound into the units by ``formal/ctdc_acq_own_checks.sv``,
+which is in the file lists of the controller's testbench and of the writer and
+readout unit testbenches. A binding whose unit is not in a build is ignored.
+
+============================= ================== =========================================================
+Checker                       Bound into         Assertions
+============================= ================== =========================================================
+``ctdc_acq_write_own_checks`` ``ctdc_acq_write`` ``OwnWrite_A``, ``WriteNotRead_A``,
+                                                 ``CloseQueuesFilling_A``, ``RecordBalance_A``,
+                                                 ``RecordResolves_A``, ``SeqPerClose_A``
+``ctdc_acq_read_own_checks``  ``ctdc_acq_read``  ``OwnRead_A``, ``OwnHeaderRead_A``
+``ctdc_acq_seg_checks``       ``ctdc_acq_seg``   ``CloseIntoFree_A``, ``StartInOrder_A``, ``FreeAfterRead_A``,
+                                                 ``QueueCount_A``, ``ProbeHeld_A``, ``ProbeReading_A``,
+                                                 ``ProbeStamp_A`` (one copy per segment)
+============================= ================== =========================================================
+
+The ownership proof removes the record checks of the writer's checker and the
+record proof removes its two ownership checks, and both files check the count
+of named assertions before they do.
+
+A cover run of both harnesses from reset, outside the flow, reached a memory
+write in step 3, the last free segment closing in step 7, a granted word
+request during a memory write in step 9, a freed packet in step 10 and a
+second packet in step 11. In the record harness it reached an abandoned and
+an aborted record in step 9, the second record read in order in step 10 and a
+close three cycles after its accept in step 11. The assumptions therefore
+leave the traces the properties are about.
+
+Not proved
+~~~~~~~~~~
+
+* That the header RAM returns the header written at the close. The readout's
+  ``HeaderOfReadSegment_A`` checks the segment field in simulation.
+* That a record closes at the word R1 and that the words of a packet are the
+  record's samples. The scoreboard of the controller's testbench compares
+  both with the reference model.
+* Reset in the middle of traffic, and the delay line and trigger path ahead
+  of the writer, which appear only through their output contracts.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each proof was run against faults planted by hand in copies of the units,
+outside the flow, and failed on every one. Each fault was also run as a
+bounded check from reset, which found a real trace.
+
+============================================== =================== =================================================
+Fault                                          Proof               Result
+============================================== =================== =================================================
+writer segment base taken from the read index  ``ctdc_acq_own``    ``OwnWrite_A``, and from reset ``OwnWrite_A`` and
+                                                                   ``WriteNotRead_A`` in step 9
+writer slot not masked to the segment          ``ctdc_acq_own``    ``OwnWrite_A``, from reset in step 3
+readout segment base taken from the fill index ``ctdc_acq_own``    ``OwnRead_A``, from reset in step 9
+abandoned record left set                      ``ctdc_acq_record`` ``RecordBalance_A``, from reset in step 9
+read index stepped by two at a free            ``ctdc_acq_record`` ``ProbeStamp_A``, from reset ``StartInOrder_A``
+                                                                   alone in step 10
+sequence number not counting a close at once   ``ctdc_acq_record`` sequence support, from reset ``SeqPerClose_A``
+                                                                   alone in step 8
+countdown loaded one word long                 ``ctdc_acq_record`` countdown support, from reset
+                                                                   ``RecordResolves_A`` alone in step 23
+============================================== =================== =================================================
+
+"Alone" means a bounded check with every other assertion removed, because a
+support assertion failed first in the full set. The readout fault also
+stopped the readout unit testbench with ``OwnRead_A``.

@@ -5,3 +5,4 @@ rtl/ctdc_acq_pkg.sv
 rtl/ctdc_acq_write.sv
 rtl/ctdc_acq_seg.sv
 dv/unit/acq_write/tb_ctdc_acq_write.sv
+formal/ctdc_acq_own_checks.sv
