@@ -14,12 +14,13 @@ if {[llength $flops] == 0} {
   error "no flop in $design to take the input delays from"
 }
 # In the chip one clock tree is balanced over every block and unit, so the register that drives
-# an input is clocked when this design's registers are: input delays are taken from the
-# propagated clock at one of its own flops. The earliest input change after that clock is the
-# driver's clock-to-Q at the fast corner, about 35 ps; the wire is not counted. Outputs keep
-# delays from the ideal clock: their setup budget loses the insertion delay, and the far side's
-# hold is its own input minimum.
-set input_ref [list -reference_pin [get_pins [get_full_name [lindex $flops 0]]/CLK]]
+# an input, and the one that captures an output, is clocked when this design's registers are.
+# Port delays are therefore taken from the propagated clock at one of the design's own flops.
+# The earliest input change after that clock is the driver's clock-to-Q at the fast corner,
+# about 35 ps; the wire is not counted. The far side's hold is its own input minimum. Timed from
+# the ideal clock instead, an output of the acquisition controller lost its 850 ps insertion
+# delay from the setup budget, more than the flop-to-pin path leaves.
+set clock_ref [list -reference_pin [get_pins [get_full_name [lindex $flops 0]]/CLK]]
 set input_min 35
 set output_min 0
 
@@ -40,10 +41,10 @@ if {$design in {ctdc_top ctdc_trig_top ctdc_acq_top}} {
 }
 
 # PORT DELAYS
-set_input_delay -max $input_max -clock core_clock {*}$input_ref $data_inputs
-set_input_delay -min $input_min -clock core_clock {*}$input_ref $data_inputs
-set_output_delay -max $output_max -clock core_clock [all_outputs]
-set_output_delay -min $output_min -clock core_clock [all_outputs]
+set_input_delay -max $input_max -clock core_clock {*}$clock_ref $data_inputs
+set_input_delay -min $input_min -clock core_clock {*}$clock_ref $data_inputs
+set_output_delay -max $output_max -clock core_clock {*}$clock_ref [all_outputs]
+set_output_delay -min $output_min -clock core_clock {*}$clock_ref [all_outputs]
 
 # The top's reset input goes straight into the synchronizer, whose flops are reset
 # asynchronously, so no path from it has a timing relation to the clock.
