@@ -93,7 +93,7 @@ pnr:
 # GATE-LEVEL SIMULATION
 # Both tops by default, or the one named by UNIT.
 gate:
-	bash dv/gate/run.sh $(BUILD)/gate $(BUILD)/syn/results/asap7 $(or $(UNIT),ctdc_top ctdc_trig_top)
+	bash dv/gate/run.sh $(BUILD)/gate $(BUILD)/syn/results/asap7 $(or $(UNIT),ctdc_top ctdc_trig_top ctdc_acq_top)
 
 clean:
 	rm -rf $(BUILD)

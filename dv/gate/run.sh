@@ -4,7 +4,7 @@ out=$(realpath -m "${1:-build/gate}")
 results=$(realpath -m "${2:-build/syn/results/asap7}")
 shift 2 || true
 units=("$@")
-[ ${#units[@]} -gt 0 ] || units=(ctdc_top ctdc_trig_top)
+[ ${#units[@]} -gt 0 ] || units=(ctdc_top ctdc_trig_top ctdc_acq_top)
 here=$(cd "$(dirname "$0")" && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
 cells=("$FLOW_HOME"/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
@@ -14,9 +14,9 @@ cells=("$FLOW_HOME"/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
 missing=0
 for unit in "${units[@]}"; do
   case $unit in
-    ctdc_top | ctdc_trig_top) ;;
+    ctdc_top | ctdc_trig_top | ctdc_acq_top) ;;
     *)
-      echo "gate: unknown unit $unit (ctdc_top or ctdc_trig_top)"
+      echo "gate: unknown unit $unit (ctdc_top, ctdc_trig_top or ctdc_acq_top)"
       exit 1
       ;;
   esac
@@ -29,20 +29,29 @@ done
 [ $missing -eq 0 ] || exit 1
 
 # RUNS
-# The netlists need only the RVT logic and flop models, and the TDC also our own macro models.
+# The netlists need only the RVT logic and flop models, and the TDC and the acquisition
+# controller also our own macro models.
 failed=()
 for unit in "${units[@]}"; do
   netlist=$results/${unit}_small/base/1_2_yosys.v
   dir=$out/$unit
   mkdir -p "$dir"
   rm -f "$dir/gate.log"
-  if [ "$unit" = ctdc_top ]; then
-    top=ctdc_gate_tb
-    sources=("$here/ctdc_gate_tb.v" "$here/fakeram7_2048x39.v" "$here/fakeregfile_64x64.v")
-  else
-    top=ctdc_trig_gate_tb
-    sources=("$here/ctdc_trig_gate_tb.v")
-  fi
+  case $unit in
+    ctdc_top)
+      top=ctdc_gate_tb
+      sources=("$here/ctdc_gate_tb.v" "$here/fakeram7_2048x39.v" "$here/fakeregfile_64x64.v")
+      ;;
+    ctdc_trig_top)
+      top=ctdc_trig_gate_tb
+      sources=("$here/ctdc_trig_gate_tb.v")
+      ;;
+    ctdc_acq_top)
+      top=ctdc_acq_gate_tb
+      sources=("$here/ctdc_acq_gate_tb.v" "$here/fakeram7_256x256.v" "$here/fakeram7_64x256.v"
+        "$here/fakeregfile_128x64.v" "$here/fakeregfile_64x64.v")
+      ;;
+  esac
   start=$SECONDS
   if iverilog -g2012 -o "$dir/$top.vvp" -s "$top" "${sources[@]}" "$netlist" "${cells[@]}" \
       && vvp -n "$dir/$top.vvp" | tee "$dir/gate.log" && grep -q '^PASSED' "$dir/gate.log"; then
