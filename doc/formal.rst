@@ -402,6 +402,57 @@ first restart on. Without the restart assumption a bounded run finds a
 difference in step 4, and a cover run reaches a runt flag in step 4 with the
 assumptions in place.
 
+The acquisition controller's M64 (reset value of the DONE edge register in
+``ctdc_acq_regs_stat``) and M60 (reset value of the read bank register in
+``ctdc_acq_mem``) are also proved by SymbiYosys miters, on the small build.
+We tried eqy first. With the trigger, delay, writer, memory and readout units
+as black boxes, it split the rest of the controller into about 1,400
+partitions, and two problems stopped it:
+
+* The ``sat`` strategy passed the partition of the mutated ``done_q``,
+  although the two designs drive different values on it while reset is
+  asserted. Run by hand, the same Yosys ``sat`` call finds the difference as
+  soon as ``-set-init-undef`` or ``-set-def-formal`` is left out, so we use no
+  ``sat`` result for these rows.
+* With the ``sby`` strategy alone, the ring's done flag is a cut point at the
+  black boxes' inputs, so the partition of the edge register sees it as a free
+  input and fails. Every partition also took 2 to 4 s.
+
+Both miters build the mutant copy from the mutant table at run time, as the
+M41 proof does, start in reset and let reset come again at any later step.
+
+=== ========================== ========================================= ===== ======== =====
+Row File                       Mutant                                    Depth Engine   Time
+=== ========================== ========================================= ===== ======== =====
+M64 ``ctdc_acq_m64.sby``       reset value of ``done_q`` 1               2     yices    3 s
+M60 ``ctdc_acq_m60.sby``       reset value of ``rd_bank_q`` 1            2     bitwuzla 26 s
+=== ========================== ========================================= ===== ======== =====
+
+* M64. ``ctdc_acq_seg`` is instantiated once, and the status block and its
+  copy take the ring's done and full flags as in ``ctdc_acq_top``, with every
+  other input free and shared. Every output of the two blocks must agree (the
+  interrupt status, ``irq_o``, CFG_ERR and the ten counters). The induction
+  support is that the registered free event and the FULL edge registers
+  agree, and that the DONE edge registers agree or the ring's done flag is 0.
+  With ``done_i`` taken from a free input instead, the base case fails at
+  depth 4.
+* M60. The memory unit and the readout are instantiated twice, with the
+  mutant copy of the memory in the second pair. After ``flatten`` the RAM
+  wrappers are deleted, and both copies read the same arbitrary data from
+  every bank and from the header RAM in every cycle, which covers any RAM
+  contents. The two readouts' beat registers without reset (``prev_q`` and
+  ``fifo_q``) are assumed equal in the first step only. Every output of the
+  readout and the grant and header read of the memory must agree. The
+  induction support is that every readout register agrees, that ``rd_ch_q``
+  agrees and stays below NumCh (a bank outside the build reads X), and that
+  ``rd_bank_q`` agrees whenever the RAM stage holds a granted read. yices did
+  not finish the induction step in 5 minutes, so this proof uses bitwuzla. An
+  added assertion that the memory units' own read data agree fails in the
+  base case.
+
+M64 is the controller's one waiver. M60 is proved as well but stays a known
+survivor in ``dv/tests/known_issues.list``.
+
 Results
 -------
 

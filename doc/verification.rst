@@ -301,20 +301,23 @@ M56 ``ctdc_acq_write.sv:368``      control ``unit_acq_write large 1``
 M57 ``ctdc_acq_seg.sv:120``        data    ``unit_acq_write large 1``
 M58 ``ctdc_acq_seg.sv:147``        control ``unit_acq_write large 1``
 M59 ``ctdc_acq_mem.sv:45``         control ``acq_smoke large 1``
-M60 ``ctdc_acq_mem.sv:50``         data    survives, listed as a known issue
+M60 ``ctdc_acq_mem.sv:50``         data    survives, proved, a known issue
 M61 ``ctdc_acq_read.sv:261``       control ``unit_acq_read large 1``
 M62 ``ctdc_acq_read.sv:274``       data    ``unit_acq_read large 1``
 M63 ``ctdc_acq_regs.sv:355``       data    ``unit_acq_regs large 1``
-M64 ``ctdc_acq_regs_stat.sv:122``  control survives, listed as a known issue
+M64 ``ctdc_acq_regs_stat.sv:122``  control survives, waived with a proof
 === ============================== ======= ==================================
 
 M60 changes the reset value of the register that selects the read data of a
 granted read, and M64 that of the register that finds the rise of the ring's
 done flag. The readout uses read data only in the cycle after a grant, which
-loads the register, and the done flag is itself 0 after reset, so neither
-fault can reach an output. Neither has a proof yet. An eqy run over the whole
-controller, which both need because each unit's own outputs do differ, was
-stopped after 11 minutes with a quarter of its 40,000 partitions proved.
+loads the register, and the done flag is itself 0 in the first cycle after a
+reset, so neither fault can reach an output. Each unit's own outputs do differ,
+so each proof takes in the unit that consumes them. SymbiYosys miters prove
+both equivalent in ``make formal`` (Crescent-TDC formal proofs, Equivalent
+mutants). M64 is the controller's one waiver. M60 stays in
+``dv/tests/known_issues.list`` as a known survivor, because the controller may
+have only one waived row.
 
 ``make mutants`` copies ``rtl/``, ``dv/``, ``scripts/`` and ``formal/`` into
 ``build/mutants/<id>``, applies the row to the copy and runs its test line
@@ -326,9 +329,9 @@ row survives without a waiver or a known-issue line, no longer builds, times
 out or has lost its line, and when a block has more waived rows than it may
 (two of Crescent-TDC, one of each companion block). A survivor
 named in ``dv/tests/known_issues.list`` is reported as such and does not fail
-the run. The three waived rows, M07 and M25 of Crescent-TDC and M41 of the
-trigger engine, are proved equivalent in ``make formal`` (Crescent-TDC formal
-proofs, Equivalent mutants). ``scripts/mutants.py follow --since REV`` moves rows whose
+the run. The four waived rows, M07 and M25 of Crescent-TDC, M41 of the
+trigger engine and M64 of the acquisition controller, are proved equivalent in
+``make formal`` (Crescent-TDC formal proofs, Equivalent mutants). ``scripts/mutants.py follow --since REV`` moves rows whose
 lines have moved, and ``scripts/mutants.py check`` only lints each mutant on
 both builds.
 
@@ -356,7 +359,7 @@ It passes only with at least 50 events, 500 checked cycles after reset and 3
 in reset.
 
 ``make gate`` also runs the trigger engine's small netlist from ``make synth
-UNIT=ctdc_trig_top BUILD_SIZE=small`` (``UNIT=`` selects one of the two). Its
+UNIT=ctdc_trig_top BUILD_SIZE=small`` (``UNIT=`` selects one of the three). Its
 testbench ``dv/gate/ctdc_trig_gate_tb.v`` starts from X, programs edge mode on
 either slope (threshold 120, hysteresis 12, holdoff 100) on channel 1 with
 channel 0 as a decoy, and drives 640 words with three gaps. Its own model,
@@ -366,6 +369,41 @@ run. It checks that every control output is known after reset and that
 after its input register (135 records, two of them forced, seven on lane 0
 and one wrapping at cycle 0), and 69 APB answers (reset values, a refused
 APPLY, answer cycles, FORCE, counters, the LAST_TS snapshot and ``irq_o``).
+
+The third netlist is the acquisition controller's, from ``make synth
+UNIT=ctdc_acq_top BUILD_SIZE=small`` (29,503 cells and 473.5 ps of setup slack
+at synthesis). It instantiates four macro shapes, and we model each of
+``fakeram7_256x256``, ``fakeram7_64x256``, ``fakeregfile_128x64`` and
+``fakeregfile_64x64`` with contents that start as X. The testbench
+``dv/gate/ctdc_acq_gate_tb.v`` starts from X and sets 16-word segments, PRE 40,
+REC 128 and DELAY 5. It drives 460 contiguous words in which each sample is a
+function of its absolute sample index and channel, and ``adc_cycle_i`` wraps
+to 0 at word 299. Each trigger is presented in the cycle of its own word. Six
+come from the engine (one of them busy). After ENABLE low and a TRIG_SRC
+write, four come on TDC channel 1 (one with the overflow flag, one on both
+lanes). Decoys are placed on the source and the channel not selected, and
+TREADY is low in every third cycle. The testbench's own model computes each
+judgement, each close cycle and every beat from the specification's formulas
+before the run. It checks the following:
+
+* Every output is low in reset. TVALID, TLAST, TUSER, PREADY, PSLVERR and
+  ``irq_o`` are known in every cycle after it, and TDATA whenever TVALID is
+  high.
+* Each header beat is on the port exactly 3 cycles after its close, and every
+  beat matches the model bit for bit (9 records, 9 header and 72 data beats,
+  with one record across the wrap and one with a lane offset of 0).
+* A beat held under TREADY low keeps every field.
+* 72 APB answers cover ID, CONFIG, reset values, answer cycles, a refused
+  layout write, STATUS, the counters and IRQ_STATUS. ``irq_o`` must rise exactly 3
+  cycles after the first close.
+
+It passes only when every expected record and beat is seen, with at least 10
+held beats, 560 checked cycles after reset and 3 in reset. Each of four faults
+planted in copies outside the flow failed the check: the expected samples
+moved by one place, the inputs of two TDATA flops swapped in the netlist, TLAST
+stuck at 0, and the readout's busy flop left without its reset (X on the
+control outputs from the first record). A TVALID flop left without its reset
+was not caught, because the flop loads 0 during reset while TREADY is high.
 
 Formal proofs
 -------------
