@@ -91,7 +91,7 @@ pnr:
 	bash syn/run.sh pnr $(BUILD)/pnr "$(UNIT)" "$(BUILD_SIZE)"
 
 # GATE-LEVEL SIMULATION
-# Both tops by default, or the one named by UNIT.
+# The three tops by default, or the one named by UNIT.
 gate:
 	bash dv/gate/run.sh $(BUILD)/gate $(BUILD)/syn/results/asap7 $(or $(UNIT),ctdc_top ctdc_trig_top ctdc_acq_top)
 
