@@ -36,3 +36,4 @@ dv/tb/ctdc_acq_tdc_bfm.sv
 dv/tb/ctdc_acq_trig_bfm.sv
 dv/tb/ctdc_acq_scoreboard.sv
 dv/tb/tb_ctdc_acq.sv
+formal/ctdc_acq_stream_checks.sv

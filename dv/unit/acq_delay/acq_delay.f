@@ -6,3 +6,4 @@ rtl/ctdc_ram_sp.sv
 rtl/ctdc_ram_2p.sv
 rtl/ctdc_acq_delay.sv
 dv/unit/acq_delay/tb_ctdc_acq_delay.sv
+formal/ctdc_acq_stream_checks.sv

@@ -4,3 +4,4 @@ rtl/ctdc_trig_pkg.sv
 rtl/ctdc_acq_pkg.sv
 rtl/ctdc_acq_read.sv
 dv/unit/acq_read/tb_ctdc_acq_read.sv
+formal/ctdc_acq_stream_checks.sv
