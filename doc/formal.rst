@@ -658,3 +658,169 @@ proof, the restart rule of lane 0 removed failed the front proof, the prefix
 carry tied to 0 failed the prefix proof, and the winner cycle taken one
 stage early or the record valid taken one stage early failed the latency
 proof. The timestamp proof was not run against a planted fault.
+
+Acquisition controller: stream, bank slot and delay line
+--------------------------------------------------------
+
+We prove three invariants of the acquisition-memory controller on its units,
+each with a harness in ``formal/`` that instantiates the unit and a checker
+from ``formal/ctdc_acq_stream_checks.sv``. The checker states the property
+with ``CTDC_CHECK``, so the proof and the simulation check one text. In a
+proof the checker follows one item picked by a free input that is held for
+the trace, and in simulation it follows every item.
+
+========================== ============================================================ ===== ========================= ======== =====
+Proof                      Properties                                                   Depth Size                      Engine   Time
+========================== ============================================================ ===== ========================= ======== =====
+``ctdc_acq_stream_order``  every grant is the next word of the packet (channels of the  1     NumCh = 2, full REC and   bitwuzla 71 s
+                           mask in ascending order, words 0 to N - 1 from the start           SEG_LOG2
+                           slot around the segment), and nothing is granted outside a
+                           packet or after its last word
+\                          the header beat first, with the header, the mask taken in    1     as above                  bitwuzla 71 s
+                           the header cycle and REC/32, then REC/32 beats of each
+                           channel of the mask with its TUSER, TLAST on the last beat
+                           only (on the header with an empty mask), no beat outside a
+                           packet
+\                          ``read_free_o`` exactly on the acceptance of the last beat,  1     as above                  bitwuzla 71 s
+                           and no start while a packet is in flight
+``ctdc_acq_stream_data``   every lane of a granted word lands in its lane of the beat   1     NumCh = 2, one lane       bitwuzla 73 s
+                           that holds it, in the accepted beat at its place in the            picked freely
+                           packet
+``ctdc_acq_slot``          every write reaches the bank of its address parity in every  2     NumCh = 4, full memory    yices    23 s
+                           channel in its own cycle with its address, and no other
+                           bank is written
+\                          a read is granted exactly when it is requested and its bank  2     as above                  yices    23 s
+                           is not written in that cycle
+\                          a granted read returns in the next cycle the word last       2     as above                  yices    23 s
+                           written at its channel and address
+``ctdc_acq_delay``         every word leaves DelayBase + DELAY cycles after it was      4     NumCh = 1, DELAY 0 to 127 yices    8 s
+                           presented, with its valid, contiguity flag, cycle and word
+\                          no word presented before the reset or before the last load   4     as above                  yices    8 s
+                           leaves the line
+========================== ============================================================ ===== ========================= ======== =====
+
+Times are those of one run of the four proofs in a row on two cores, with
+base case and induction in parallel. The delay line proof took 386 s at
+NumCh = 4, so it runs with one channel. The banks of every channel are copies
+of one generate block.
+
+Stream
+~~~~~~
+
+The checker numbers the packet's grants and beats itself and compares each
+grant's channel and address and each accepted beat's TUSER, TLAST and header
+with them. One granted word is picked by ``pick_i`` and its read data are
+taken in the cycle after the grant. Beat k of a channel holds lanes off to 31
+of word k in its low lanes and lanes 0 to off - 1 of word k + 1 in its high
+lanes, so the checker compares the picked word with the one or two beats that
+hold it when they are accepted. A lost, repeated or reordered beat puts the
+wrong word in the beat at that place, so the free pick finds it. In the proof
+the comparison is cut to one lane, picked by ``pick_lane_i`` and held, because
+the whole 256-bit rotation did not finish in 4 minutes with either solver. In
+simulation every lane is compared.
+
+The proof is split in two tasks. The ``order`` task removes the tracked word
+and its support. The ``data`` task proves the tracked word and its support
+(the assertions named ``Track*_A``) and takes every other check of the
+harness and the checker as given, which the ``order`` task proves without
+them. The induction support gives shadow tags to the RAM stage, the previous
+word and each FIFO entry, and ties the unit's request position, credits,
+FIFO, output register and header beat to the checker's grant and beat
+positions. At NumCh = 2 the yices runs of the ``order`` task did not finish in
+200 s, and bitwuzla closes both tasks.
+
+Delay line
+~~~~~~~~~~
+
+The checker counts the cycles since the first cycle whose word may pass,
+which is cycle 0 after reset and the cycle of the load pulse after a load. A
+picked word is expected when its age reaches DelayBase + DELAY, and a load
+after it was presented drops it, because it then leaves as a gap. So the
+proof covers a DELAY change from the last load on: DELAY may change in the
+cycle after every load pulse (assumed), words presented from the load cycle
+on leave with the new delay, and the output of the load cycle itself still
+comes from the old one. The contiguity flag expected for a word is computed
+from the word before it, which does not count when it was presented before
+the load. The support ties the entry pointer, the input stage, the priming
+counter and the RAM entry of the picked word to the checker, and states that
+the entry written in cycle 0 holds a gap.
+
+Assumptions
+~~~~~~~~~~~
+
+============== =================================================================== =========================================================
+Proof          Assumption                                                          Reason
+============== =================================================================== =========================================================
+all three      Reset is low in the first cycle and high after it                   Reset under traffic is covered by simulation
+all three      The picked channel, address, word or lane is held for the trace     One free pick stands for every item
+stream         3 <= SEG_LOG2 <= 9, REC a multiple of 32 from 32 to                 ENABLE refuses other sets, and a segment is only queued
+               (SEG_WORDS - 1) x 32, held from the packet start to its last beat   under an accepted set that layout writes cannot change
+slot           The readout asks only for channels that exist                       ``ReadChannelInRange_A``
+delay          DELAY changes only in the cycle after a load pulse                  ``DelayStable_A``
+============== =================================================================== =========================================================
+
+Header data, grants, read data, RD_MASK, RD_ENABLE, the queue state and TREADY
+are free in every cycle of the stream proof. Writes, read requests, addresses
+and data are free in the bank slot proof, and the ADC words, valid bits,
+cycles and load pulses in the delay line proof.
+
+Simulation checkers
+~~~~~~~~~~~~~~~~~~~
+
+============================ =================== ====================================================== ===================
+Checker                      Bound into          Assertions                                             Proof
+============================ =================== ====================================================== ===================
+``ctdc_acq_read_checks``     ``ctdc_acq_read``   ``GrantInOrder_A``, ``BeatInPacket_A``,                ``ctdc_acq_stream``
+                                                 ``HeaderBeat_A``, ``DataBeatChannel_A``,               (shared)
+                                                 ``LastBeat_A``, ``FreeOnLastBeat_A``,
+                                                 ``StartWhenIdle_A``, ``TrackedWord_A``,
+                                                 ``TrackerFree_A``
+``ctdc_acq_mem_checks``      ``ctdc_acq_mem``    ``WriteInCycle_A``, ``WriteOnlyOwn_A``,                ``ctdc_acq_slot``
+                                                 ``GrantFreeBank_A``, ``GrantWhenFree_A``,              (shared)
+                                                 ``ReadReturnsWord_A``
+``ctdc_acq_delay_checks``    ``ctdc_acq_delay``  ``WordOnTime_A``, ``GapBeforeStart_A``                 ``ctdc_acq_delay``
+                                                                                                        (shared)
+============================ =================== ====================================================== ===================
+
+The file is in the controller testbench's file list and in those of the
+readout and delay line unit testbenches, and ``ctdc_acq_mem`` is only
+checked in the controller testbench. In simulation the stream checker runs 32
+trackers in turn, one for every 32nd grant, and ``TrackerFree_A`` fails if a
+tracker is still busy when its turn comes. Eight were too few for channel
+blocks of one beat with off set, where two words are granted per beat. The
+bank slot and delay line checkers keep a copy of the whole memory and a shift
+register of the last 129 presented words (parameter ``Every``) instead of
+one picked item.
+
+Yosys removes ``GrantFreeBank_A`` and ``WriteOnlyOwn_A`` from the slot proof
+because they are the unit's own expressions and hold by construction. They
+still run in simulation.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each proof was run against a fault planted in a copy of its unit, outside the
+flow, and each failed. Rerun as a bounded check of 14 steps without the
+induction support, each gave a trace that breaks the property itself:
+
+========================== ==================================================== ===========================
+Proof                      Fault                                                Failing check
+========================== ==================================================== ===========================
+``ctdc_acq_stream_order``  request k steps by 2                                 ``GrantInOrder_A``, step 4
+``ctdc_acq_stream_data``   previous word loaded only with words that complete a ``TrackedWord_A``, step 6
+                           beat
+``ctdc_acq_slot``          read granted without the bank check                  ``GrantFreeBank_A``, step 1
+``ctdc_acq_delay``         priming one cycle early                              ``GapBeforeStart_A``, step 2
+========================== ==================================================== ===========================
+
+Not proved
+~~~~~~~~~~
+
+* The stream at NumCh = 4, and the data path of the stream on more than one
+  lane at a time in the proof. Channel walking and all 32 lanes are checked
+  in simulation.
+* The delay line at more than one channel.
+* The header RAM of ``ctdc_acq_mem``, and that the readout's header and word
+  addresses name the segment that the ring has queued.
+* Liveness. A packet that never ends, or a request that is never granted, is
+  not a failure of these proofs.

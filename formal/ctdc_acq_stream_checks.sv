@@ -561,7 +561,7 @@ bind ctdc_acq_mem ctdc_acq_mem_checks #(
 );
 bind ctdc_acq_read ctdc_acq_read_checks #(
     .NumCh (NumCh),
-    .Tracks  (8),
+    .Tracks  (32),
     .AllLanes(1'b1)
 ) u_read_checks (
     .pick_i     ('1),
