@@ -37,3 +37,4 @@ dv/tb/ctdc_acq_trig_bfm.sv
 dv/tb/ctdc_acq_scoreboard.sv
 dv/tb/tb_ctdc_acq.sv
 formal/ctdc_acq_own_checks.sv
+formal/ctdc_acq_stream_checks.sv

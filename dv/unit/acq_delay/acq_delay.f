@@ -8,3 +8,4 @@ rtl/ctdc_ram_2p.sv
 rtl/ctdc_acq_delay.sv
 dv/unit/ctdc_tb_watchdog.sv
 dv/unit/acq_delay/tb_ctdc_acq_delay.sv
+formal/ctdc_acq_stream_checks.sv

@@ -7,3 +7,4 @@ rtl/ctdc_acq_read.sv
 dv/unit/ctdc_tb_watchdog.sv
 dv/unit/acq_read/tb_ctdc_acq_read.sv
 formal/ctdc_acq_own_checks.sv
+formal/ctdc_acq_stream_checks.sv
