@@ -767,6 +767,12 @@ The unit testbenches of ``ctdc_acq_delay``, ``ctdc_acq_trig``,
 ``ctdc_acq_regs`` check each unit against a small model of their own and fail
 when one of their listed corner cases was not reached.
 
+The checkers of the controller's proofs (``formal/ctdc_acq_own_checks.sv`` and
+``formal/ctdc_acq_stream_checks.sv``) are bound into the units of the
+top-level testbench and of the delay, writer and readout unit testbenches, so
+every property that is proved at a reduced size is also checked at the build
+sizes in each of these runs.
+
 Run lists
 ~~~~~~~~~
 
