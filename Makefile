@@ -28,13 +28,12 @@ RUN_LISTS  := dv/tests/regress.list dv/tests/regress_b.list dv/tests/trig_unit.l
 # Units whose own tests pass take part in the mutant run.
 MUTANT_UNITS ?= ingress,lut,drift,merge,hist,cdf,seq,trig_front,trig_width,trig_serial,trig_accept,trig_interp,trig_regs,acq_trig,acq_delay,acq_write,acq_seg,acq_mem,acq_read,acq_regs
 
-# The CI regression is the coverage run. Its testbenches are built first, so that every mutant
+# The CI regression is the coverage run. The mutant rows come after it, so that every mutant
 # build finds the unchanged objects in the compiler cache. The proofs use little more than one
-# core, so they run beside the simulation runs and then beside the mutant rows. A proof has the
-# tightest time limit, so the simulation runs below it in priority.
+# core and need no testbench, so they start at once beside the builds. A proof has the tightest
+# time limit, so the builds, runs and mutant rows are below it in priority.
 ci: COVERAGE = 1
 ci: lint elab
-	bash scripts/regress.sh --coverage --build-only $(BUILD)/sim $(RUN_LISTS)
 	$(MAKE) -k -j2 formal test-mutants COVERAGE=1
 
 test-mutants:

@@ -34,12 +34,15 @@ out_abs=$(cd "$out" && pwd)
 # BUILD OPTIONS
 # Each initial block of a testbench, with the tests it calls inlined, becomes one coroutine of up
 # to 200,000 lines that GCC needs minutes to optimize, while a run spends little time in it. Files
-# that hold such code and none of the logic or the scheduler are compiled at -O0, like Verilator's
-# slow files. Small output files and the compiler cache let a one-line RTL change recompile only
-# the files of the changed logic.
+# that hold such code and none of the logic are compiled at -O0, like Verilator's slow files. Where
+# the testbench is inlined into the root class, its first file also holds the scheduler's loop
+# functions, which are short, so that file is compiled at -O0 as well. Small output files and the
+# compiler cache let a one-line RTL change recompile only the files of the changed logic.
 cat >"$out/sequences.mk" <<'MK'
-INITIAL := $(shell grep -lE '^VlCoroutine .*___eval_initial__.*\{$$' $(addsuffix .cpp,$(VM_CLASSES_FAST)))
-EVALUATE := $(shell grep -lE '^(VL_INLINE_OPT )?(void|bool) .*___(eval|act|nba|ico)_.*\{$$' $(addsuffix .cpp,$(VM_CLASSES_FAST)))
+FAST_CPP := $(addsuffix .cpp,$(VM_CLASSES_FAST))
+LOOP := ___eval_(initial|sample|ico|act|inact|nba|obs|react|postponed)\(
+INITIAL := $(shell grep -lE '^VlCoroutine .*___eval_initial__.*\{$$' $(FAST_CPP))
+EVALUATE := $(shell grep -HE '^(VL_INLINE_OPT )?(void|bool) .*___(eval|act|nba|ico)_.*\{$$' $(FAST_CPP) | grep -vE '$(LOOP)' | cut -d: -f1)
 SEQUENCES := $(patsubst %.cpp,%.o,$(filter-out $(EVALUATE),$(INITIAL)))
 $(SEQUENCES): private OPT_FAST := $(OPT_SLOW)
 $(SEQUENCES): private VK_PCH_I_FAST := $(VK_PCH_I_SLOW)
