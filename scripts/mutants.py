@@ -363,10 +363,28 @@ def run_row(row, build, jobs):
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(result.stdout + result.stderr)
     if "build" in result.stdout and "FAIL (see" in result.stdout:
-        return "no build"
-    if "wall-clock timeout" in open_all_logs(work):
-        return "timeout"
-    return "killed" if result.returncode != 0 else "survived"
+        outcome = "no build"
+    elif "wall-clock timeout" in open_all_logs(work):
+        outcome = "timeout"
+    else:
+        outcome = "killed" if result.returncode != 0 else "survived"
+    drop_build(work)
+    return outcome
+
+
+def drop_build(work):
+    """Keeps only the build log of each testbench folder, because the objects of all rows took 13 GB."""
+    sim = os.path.join(work, "sim")
+    if not os.path.isdir(sim):
+        return
+    for folder in os.scandir(sim):
+        if not folder.is_dir() or not os.path.exists(os.path.join(folder.path, "build.log")):
+            continue
+        for entry in os.scandir(folder.path):
+            if entry.is_dir():
+                shutil.rmtree(entry.path)
+            elif entry.name != "build.log":
+                os.remove(entry.path)
 
 
 def open_all_logs(work):
