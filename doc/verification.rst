@@ -321,9 +321,10 @@ stopped after 11 minutes with a quarter of its 40,000 partitions proved.
 through ``scripts/regress.sh`` with a limit of 900 s. A mutant's testbench is
 built with the same options as the coverage run, through the compiler cache in
 ``build/ccache``, so only the generated files that the fault changes are
-compiled again. A row is killed when that run fails. The run fails when a
-row survives without a waiver or a known-issue line, no longer builds, times
-out or has lost its line, and when a block has more waived rows than it may
+compiled again. Only the build log of a row's testbench is kept, because the
+objects of all rows took about 13 GB. A row is killed when that run fails. The
+run fails when a row survives without a waiver or a known-issue line, no longer
+builds, times out or has lost its line, and when a block has more waived rows than it may
 (two of Crescent-TDC, one of each companion block). A survivor
 named in ``dv/tests/known_issues.list`` is reported as such and does not fail
 the run. The three waived rows, M07 and M25 of Crescent-TDC and M41 of the
@@ -391,6 +392,29 @@ Target                  What it runs
 ``make gate``           the gate-level check of the small build
 ``make ci``             ``lint``, ``elab``, ``test`` with coverage, ``formal`` and ``mutants``
 ======================= ======================================================================
+
+CI run
+------
+
+``.ci/run`` installs what is missing and runs ``make ci``. After ``lint`` and
+``elab``, ``make formal`` runs beside ``make test`` with coverage, and ``make
+mutants`` follows the test runs, so that every mutant build finds the objects of
+the coverage build in the compiler cache. The proofs need no testbench and use
+about one core, so they start with the testbench builds. The builds, runs and
+mutant rows run at nice 5 because a proof has the tightest time limit. Each
+step takes its parallelism from the cores it finds: as many builds, runs or
+mutant rows at once as there are cores.
+
+On two cores most of the time goes into the C++ compile of the generated code.
+The logic is compiled at Verilator's ``-Os``. Each initial block of a testbench,
+with the tests it calls inlined, becomes one coroutine of up to 200,000 lines
+that GCC needs minutes to optimize, while a run spends little time in it, so
+files that hold such code and no logic are compiled at ``-O0``. In the trigger
+engine's and the controller's testbenches the testbench is inlined into the root
+class, and the file with its main sequence also holds the scheduler's loop
+functions. We compile that file at ``-O0`` too, because optimizing it took up
+to two and a half minutes per build. The runs of these testbenches, none longer
+than half a minute, take up to 2.5 times as long.
 
 Results
 -------
