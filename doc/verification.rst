@@ -341,8 +341,9 @@ Gate-level check
 
 ``make gate`` runs ``dv/gate/run.sh``, which simulates the small build's
 netlist from ``make synth BUILD_SIZE=small`` in Icarus with the ASAP7 RVT cell
-models from ``FLOW_HOME`` and our own behavioural models of
-``fakeram7_2048x39`` and ``fakeregfile_64x64``. It fails when the netlist is
+models from ``FLOW_HOME`` and our own behavioural models of the macros in
+``dv/gate/ctdc_gate_macros.v``, where one SRAM model and one register-file
+model serve every macro shape under its own name. It fails when the netlist is
 missing. The testbench ``dv/gate/ctdc_gate_tb.v`` starts the netlist from X,
 enables both channels and runs 8 directed rounds of triggers (range edges,
 ties, order, overflow, ages 1 and 56) and 40 random rounds on a fixed seed. It

@@ -40,7 +40,7 @@ for unit in "${units[@]}"; do
   case $unit in
     ctdc_top)
       top=ctdc_gate_tb
-      sources=("$here/ctdc_gate_tb.v" "$here/fakeram7_2048x39.v" "$here/fakeregfile_64x64.v")
+      sources=("$here/ctdc_gate_tb.v" "$here/ctdc_gate_macros.v")
       ;;
     ctdc_trig_top)
       top=ctdc_trig_gate_tb
@@ -48,8 +48,7 @@ for unit in "${units[@]}"; do
       ;;
     ctdc_acq_top)
       top=ctdc_acq_gate_tb
-      sources=("$here/ctdc_acq_gate_tb.v" "$here/fakeram7_256x256.v" "$here/fakeram7_64x256.v"
-        "$here/fakeregfile_128x64.v" "$here/fakeregfile_64x64.v")
+      sources=("$here/ctdc_acq_gate_tb.v" "$here/ctdc_gate_macros.v")
       ;;
   esac
   start=$SECONDS
