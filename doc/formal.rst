@@ -770,6 +770,126 @@ readout a block change. The times are for each proof alone on one core of
 the shared machine under a load average of about 8. The record proof passes
 with yices too, in 26 s.
 
+Assumptions
+~~~~~~~~~~~
+
+============== ====================================================================== ==================================================
+Proof          Assumption                                                             Reason
+============== ====================================================================== ==================================================
+both           Reset is low in the first cycle and high after it                      Reset under traffic is covered by simulation
+both           Layout settings change only while ENABLE is clear and no segment is    Layout rule of the registers, asserted as
+               complete or reading, and not in the cycle after a start or CLEAR       ``LayoutOnlyWhenOpen_A``
+both           ENABLE rises exactly in the cycle after a start pulse, and a start     ENABLE check, asserted as ``StartEnables_A``,
+               only comes with ENABLE clear and a consistent set                      ``StartConsistent_A``
+both           CLEAR only with ENABLE clear, no packet in flight or starting, and     CLEAR rule, asserted as ``ClearOnlyWhenIdle_A``
+               RD_ENABLE clear or no segment queued
+both           Starts, CLEARs, ENABLE changes and layout changes at least three       An APB access takes three cycles
+               cycles apart
+both           An armed window had ENABLE set two cycles earlier and N = REC/32 +     Window stages of ``ctdc_acq_trig``, asserted as
+               (off != 0) with the REC of the cycle before                            ``WindowWordsRange_A``
+both           The contiguous bit of the stream info only with its valid bit          Delay line output
+record         A packet starts only with RD_ENABLE set on a queued segment, and its   Readout contract, asserted as
+               segment is freed in any later cycle                                    ``StartWhenQueued_A``, ``FreeWhileReading_A``
+============== ====================================================================== ==================================================
+
+Every other field of the window (R0, off, the timestamp, the overflow flag)
+and the cycle numbers and valid bits of the stream are free, so the
+judgement can take any outcome and a record can close at once or after any
+number of words.
+
+Induction support
+~~~~~~~~~~~~~~~~~
+
+Both harnesses read internal registers for their support assertions, so a
+rename in the three units must be followed there. The support ties
+
+* the ring's count, full flag and availability to each other, the fill index
+  to the read index plus the count, and the raw indices to each other when
+  the ring is empty,
+* the writer's record flag to a free segment, and its segment size copy and
+  slot mask to the setting while ENABLE is set,
+* in the ownership proof, the readout's packet flag to the ring's reading
+  flag, its segment base and slot mask to the read index and the setting, its
+  request slots to the slot mask, its FIFO pointers to the credits, and the
+  last beat of a packet to an empty path behind it,
+* in the record proof, N - 5, N - 1 - d and d of an armed trigger in the
+  three distance stages to SEG_WORDS, and the record countdown plus the
+  record's age to 2 x SEG_WORDS - 1.
+
+The settings are also asserted to pass the ENABLE check whenever ENABLE is set
+or a segment is in use. The queue checker's own support (``QueueCount_A``,
+``ProbeHeld_A``, ``ProbeReading_A``, ``ProbeStamp_A``) places the probe in the
+ring and runs in simulation with the other checks.
+
+Simulation checkers
+~~~~~~~~~~~~~~~~~~~
+
+The checkers are bound into the units by ``formal/ctdc_acq_own_checks.sv``,
+which is in the file lists of the controller's testbench and of the writer and
+readout unit testbenches. A binding whose unit is not in a build is ignored.
+
+============================= ================== =========================================================
+Checker                       Bound into         Assertions
+============================= ================== =========================================================
+``ctdc_acq_write_own_checks`` ``ctdc_acq_write`` ``OwnWrite_A``, ``WriteNotRead_A``,
+                                                 ``CloseQueuesFilling_A``, ``RecordBalance_A``,
+                                                 ``RecordResolves_A``, ``SeqPerClose_A``
+``ctdc_acq_read_own_checks``  ``ctdc_acq_read``  ``OwnRead_A``, ``OwnHeaderRead_A``
+``ctdc_acq_seg_checks``       ``ctdc_acq_seg``   ``CloseIntoFree_A``, ``StartInOrder_A``, ``FreeAfterRead_A``,
+                                                 ``QueueCount_A``, ``ProbeHeld_A``, ``ProbeReading_A``,
+                                                 ``ProbeStamp_A`` (one copy per segment)
+============================= ================== =========================================================
+
+The ownership proof removes the record checks of the writer's checker and the
+record proof removes its two ownership checks, and both files check the count
+of named assertions before they do.
+
+A cover run of both harnesses from reset, outside the flow, reached a memory
+write in step 3, the last free segment closing in step 7, a granted word
+request during a memory write in step 9, a freed packet in step 10 and a
+second packet in step 11. In the record harness it reached an abandoned and
+an aborted record in step 9, the second record read in order in step 10 and a
+close three cycles after its accept in step 11. The assumptions therefore
+leave the traces the properties are about.
+
+Not proved
+~~~~~~~~~~
+
+* That the header RAM returns the header written at the close. The readout's
+  ``HeaderOfReadSegment_A`` checks the segment field in simulation.
+* That a record closes at the word R1 and that the words of a packet are the
+  record's samples. The scoreboard of the controller's testbench compares
+  both with the reference model.
+* Reset in the middle of traffic, and the delay line and trigger path ahead
+  of the writer, which appear only through their output contracts.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each proof was run against faults planted by hand in copies of the units,
+outside the flow, and failed on every one. Each fault was also run as a
+bounded check from reset, which found a real trace.
+
+============================================== =================== =================================================
+Fault                                          Proof               Result
+============================================== =================== =================================================
+writer segment base taken from the read index  ``ctdc_acq_own``    ``OwnWrite_A``, and from reset ``OwnWrite_A`` and
+                                                                   ``WriteNotRead_A`` in step 9
+writer slot not masked to the segment          ``ctdc_acq_own``    ``OwnWrite_A``, from reset in step 3
+readout segment base taken from the fill index ``ctdc_acq_own``    ``OwnRead_A``, from reset in step 9
+abandoned record left set                      ``ctdc_acq_record`` ``RecordBalance_A``, from reset in step 9
+read index stepped by two at a free            ``ctdc_acq_record`` ``ProbeStamp_A``, from reset ``StartInOrder_A``
+                                                                   alone in step 10
+sequence number not counting a close at once   ``ctdc_acq_record`` sequence support, from reset ``SeqPerClose_A``
+                                                                   alone in step 8
+countdown loaded one word long                 ``ctdc_acq_record`` countdown support, from reset
+                                                                   ``RecordResolves_A`` alone in step 23
+============================================== =================== =================================================
+
+"Alone" means a bounded check with every other assertion removed, because a
+support assertion failed first in the full set. The readout fault also
+stopped the readout unit testbench with ``OwnRead_A``.
+
 Acquisition controller: stream, bank slot and delay line
 --------------------------------------------------------
 
@@ -859,54 +979,6 @@ the entry written in cycle 0 holds a gap.
 Assumptions
 ~~~~~~~~~~~
 
-============== ====================================================================== ===========================================
-Proof          Assumption                                                             Reason
-============== ====================================================================== ==================================================
-both           Reset is low in the first cycle and high after it                      Reset under traffic is covered by simulation
-both           Layout settings change only while ENABLE is clear and no segment is    Layout rule of the registers, asserted as
-               complete or reading, and not in the cycle after a start or CLEAR       ``LayoutOnlyWhenOpen_A``
-both           ENABLE rises exactly in the cycle after a start pulse, and a start     ENABLE check, asserted as ``StartEnables_A``,
-               only comes with ENABLE clear and a consistent set                      ``StartConsistent_A``
-both           CLEAR only with ENABLE clear, no packet in flight or starting, and     CLEAR rule, asserted as ``ClearOnlyWhenIdle_A``
-               RD_ENABLE clear or no segment queued
-both           Starts, CLEARs, ENABLE changes and layout changes at least three       An APB access takes three cycles
-               cycles apart
-both           An armed window had ENABLE set two cycles earlier and N = REC/32 +     Window stages of ``ctdc_acq_trig``, asserted as
-               (off != 0) with the REC of the cycle before                            ``WindowWordsRange_A``
-both           The contiguous bit of the stream info only with its valid bit          Delay line output
-record         A packet starts only with RD_ENABLE set on a queued segment, and its   Readout contract, asserted as
-               segment is freed in any later cycle                                    ``StartWhenQueued_A``, ``FreeWhileReading_A``
-============== ====================================================================== ==================================================
-
-Every other field of the window (R0, off, the timestamp, the overflow flag)
-and the cycle numbers and valid bits of the stream are free, so the
-judgement can take any outcome and a record can close at once or after any
-number of words.
-
-Induction support
-~~~~~~~~~~~~~~~~~
-
-Both harnesses read internal registers for their support assertions, so a
-rename in the three units must be followed there. The support ties
-
-* the ring's count, full flag and availability to each other, the fill index
-  to the read index plus the count, and the raw indices to each other when
-  the ring is empty,
-* the writer's record flag to a free segment, and its segment size copy and
-  slot mask to the setting while ENABLE is set,
-* in the ownership proof, the readout's packet flag to the ring's reading
-  flag, its segment base and slot mask to the read index and the setting, its
-  request slots to the slot mask, its FIFO pointers to the credits, and the
-  last beat of a packet to an empty path behind it,
-* in the record proof, N - 5, N - 1 - d and d of an armed trigger in the
-  three distance stages to SEG_WORDS, and the record countdown plus the
-  record's age to 2 x SEG_WORDS - 1.
-
-The settings are also asserted to pass the ENABLE check whenever ENABLE is set
-or a segment is in use. The queue checker's own support (``QueueCount_A``,
-``ProbeHeld_A``, ``ProbeReading_A``, ``ProbeStamp_A``) places the probe in the
-ring and runs in simulation with the other checks.
-=======
 ============== =================================================================== =========================================================
 Proof          Assumption                                                          Reason
 ============== =================================================================== =========================================================
@@ -926,45 +998,6 @@ cycles and load pulses in the delay line proof.
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
 
-The checkers are bound into the units by ``formal/ctdc_acq_own_checks.sv``,
-which is in the file lists of the controller's testbench and of the writer and
-readout unit testbenches. A binding whose unit is not in a build is ignored.
-
-============================= ================== ==================================================
-Checker                       Bound into         Assertions
-============================= ================== =========================================================
-``ctdc_acq_write_own_checks`` ``ctdc_acq_write`` ``OwnWrite_A``, ``WriteNotRead_A``,
-                                                 ``CloseQueuesFilling_A``, ``RecordBalance_A``,
-                                                 ``RecordResolves_A``, ``SeqPerClose_A``
-``ctdc_acq_read_own_checks``  ``ctdc_acq_read``  ``OwnRead_A``, ``OwnHeaderRead_A``
-``ctdc_acq_seg_checks``       ``ctdc_acq_seg``   ``CloseIntoFree_A``, ``StartInOrder_A``, ``FreeAfterRead_A``,
-                                                 ``QueueCount_A``, ``ProbeHeld_A``, ``ProbeReading_A``,
-                                                 ``ProbeStamp_A`` (one copy per segment)
-============================= ================== =========================================================
-
-The ownership proof removes the record checks of the writer's checker and the
-record proof removes its two ownership checks, and both files check the count
-of named assertions before they do.
-
-A cover run of both harnesses from reset, outside the flow, reached a memory
-write in step 3, the last free segment closing in step 7, a granted word
-request during a memory write in step 9, a freed packet in step 10 and a
-second packet in step 11. In the record harness it reached an abandoned and
-an aborted record in step 9, the second record read in order in step 10 and a
-close three cycles after its accept in step 11. The assumptions therefore
-leave the traces the properties are about.
-
-Not proved
-~~~~~~~~~~
-
-* That the header RAM returns the header written at the close. The readout's
-  ``HeaderOfReadSegment_A`` checks the segment field in simulation.
-* That a record closes at the word R1 and that the words of a packet are the
-  record's samples. The scoreboard of the controller's testbench compares
-  both with the reference model.
-* Reset in the middle of traffic, and the delay line and trigger path ahead
-  of the writer, which appear only through their output contracts.
-=======
 ============================ =================== ====================================================== ===================
 Checker                      Bound into          Assertions                                             Proof
 ============================ =================== ====================================================== ===================
@@ -997,30 +1030,6 @@ still run in simulation.
 Planted faults
 ~~~~~~~~~~~~~~
 
-Each proof was run against faults planted by hand in copies of the units,
-outside the flow, and failed on every one. Each fault was also run as a
-bounded check from reset, which found a real trace.
-
-============================================== =================== ==========================================
-Fault                                          Proof               Result
-============================================== =================== =================================================
-writer segment base taken from the read index  ``ctdc_acq_own``    ``OwnWrite_A``, and from reset ``OwnWrite_A`` and
-                                                                   ``WriteNotRead_A`` in step 9
-writer slot not masked to the segment          ``ctdc_acq_own``    ``OwnWrite_A``, from reset in step 3
-readout segment base taken from the fill index ``ctdc_acq_own``    ``OwnRead_A``, from reset in step 9
-abandoned record left set                      ``ctdc_acq_record`` ``RecordBalance_A``, from reset in step 9
-read index stepped by two at a free            ``ctdc_acq_record`` ``ProbeStamp_A``, from reset ``StartInOrder_A``
-                                                                   alone in step 10
-sequence number not counting a close at once   ``ctdc_acq_record`` sequence support, from reset ``SeqPerClose_A``
-                                                                   alone in step 8
-countdown loaded one word long                 ``ctdc_acq_record`` countdown support, from reset
-                                                                   ``RecordResolves_A`` alone in step 23
-============================================== =================== =================================================
-
-"Alone" means a bounded check with every other assertion removed, because a
-support assertion failed first in the full set. The readout fault also
-stopped the readout unit testbench with ``OwnRead_A``.
-=======
 Each proof was run against a fault planted in a copy of its unit, outside the
 flow, and each failed. Rerun as a bounded check of 14 steps without the
 induction support, each gave a trace that breaks the property itself:
