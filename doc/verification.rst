@@ -463,7 +463,8 @@ that measured it. Coverage is measured by ``make ci`` (or ``make coverage``),
 latency and the rate of the histogram by ``make test``, accuracy, drift and the
 1,000 swaps by ``make test-long``, the mutant outcomes by ``make mutants``, the
 netlist check by ``make gate`` and the proofs by ``make formal``. The long tier
-was last run on an earlier tree, as ``dv/tests/known_issues.list`` records.
+was last run on the release's RTL of Crescent-TDC, which has changed since only
+in assertion labels and the RAM wrappers' new shapes.
 
 Digital trigger engine
 ----------------------

@@ -37,9 +37,17 @@ controller's macro shapes without changing the TDC's.
 Release 1.1 adds the digital trigger engine below, whose ID register reads
 0x54470100 (block code "TG", version 1.0). It is laid out whole at 450 MHz,
 its netlist passes the gate-level check, and its proofs, coverage and mutants
-meet their targets (results below). The acquisition-memory controller is
-built and tested at its top level but is not part of a release: its layout,
-gate-level check and proofs have not been run.
+meet their targets (results below).
+
+Release 1.2 adds the acquisition-memory controller below, whose ID register
+reads 0x41510100 (block code "AQ", version 1.0). Every feature of its
+specification is built, its netlist passes the gate-level check, and its
+proofs, coverage and mutants meet their targets. Its layout does not: the
+detailed router ran out of this machine's memory on the large build and was
+stopped close to it on the small one, so the controller has been taken
+through global routing only (see its results and the known issues). The known-issues list
+holds no data corruption, hang or missing feature of any of the three
+blocks.
 
 The tools were Verilator 5.052, slang 11.0, Yosys 0.69 with its slang front
 end, SymbiYosys 0.68 with eqy and the yices, bitwuzla, boolector and abc
@@ -223,8 +231,8 @@ and need `FLOW_HOME` (the OpenROAD flow scripts) where they use the flow.
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test |
 | `make test-long` | the long tier in `dv/tests/regress_long.list` |
 | `make synth BUILD_SIZE=large` | synthesis for ASAP7 and timing at 450 MHz at the slow corner, before placement (`small` for the small build, `UNIT=ctdc_trig_top` for the trigger engine, `UNIT=ctdc_acq_top` for the acquisition controller) |
-| `make pnr` | layout of the seven units one by one at the small-build parameters (`UNIT=ctdc_drift` for one, `UNIT=ctdc_top` for the whole block, `UNIT=ctdc_trig_top BUILD_SIZE=large` for the whole trigger engine), each ended by the report check `syn/check.py` |
-| `make gate` | the synthesized small-build netlists of Crescent-TDC and the trigger engine in Icarus from an unknown state, each on one top-level test (`UNIT=` selects one) |
+| `make pnr` | layout of the seven units one by one at the small-build parameters (`UNIT=ctdc_drift` for one, `UNIT=ctdc_top` for the whole block, `UNIT=ctdc_trig_top BUILD_SIZE=large` for the whole trigger engine, `UNIT=ctdc_acq_top` for the whole acquisition controller), each ended by the report check `syn/check.py` |
+| `make gate` | the synthesized small-build netlists of Crescent-TDC, the trigger engine and the acquisition controller in Icarus from an unknown state, each on one top-level test (`UNIT=` selects one) |
 
 ## Measured results
 
@@ -232,9 +240,14 @@ Each figure names the target that measured it and the build it came from.
 The simulation figures come from the fixed seeds of the run lists. Every
 figure was measured on the release's RTL, constraints and flow settings,
 except the rows for formal proofs, coverage, mutants and CI time, which come
-from one `bash .ci/run` of the present tree with all three blocks (the RTL of
+from `bash .ci/run` of the present tree with all three blocks (the RTL of
 Crescent-TDC differs from the release only in assertion labels and the RAM
-wrappers' new shapes).
+wrappers' new shapes), and the layouts. The layouts of the seven units and of
+the trigger engine were timed with output delays taken from the ideal clock.
+The constraints now take output delays, like input delays, from the
+propagated clock at one of the design's own flops, which leaves more setup
+time at an output, and the output hold of those layouts has not been timed
+again under the new rule.
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
@@ -247,10 +260,10 @@ wrappers' new shapes).
 | Clock, after layout | 450 MHz, WC and BC | every unit passes at both corners (layout table below) | `make pnr` |
 | Size | | large build 150,406 cells, 90,665 um2, 20 SRAM and 18 register-file macros; small build 48,267 cells, 27,975 um2, 12 macros | `make synth` |
 | Gate level | known control outputs from X, one top-level test | every control output known for 5,376 cycles after reset; 76 events exactly 72 cycles after capture with the specified timestamps and stream records | `make gate`, small build |
-| Formal proofs | | 19 SymbiYosys proofs by k-induction (yices), the time order of the stream through the whole merge among them (five tasks, small build), and 2 eqy equivalence checks pass; with the trigger engine's ten proofs, 31 of 31 in 394 s | `make formal` (in `bash .ci/run`, six cores) |
+| Formal proofs | | 19 SymbiYosys proofs by k-induction (yices), the time order of the stream through the whole merge among them (five tasks, small build), and 2 eqy equivalence checks pass; with the trigger engine's ten and the acquisition controller's eight, 39 of 39 in 606 s | `make formal` (in `bash .ci/run`, two cores) |
 | Coverage | 90% of lines and branches, every cover point | 95.3% of lines (1,641 of 1,722), 98.6% of branches (696 of 706) of Crescent-TDC's RTL, every cover point of the three blocks (154 of 154) hit, over 229 of 229 passing runs, every exclusion with its reason in `dv/coverage_waivers.txt` | `make ci` (`make coverage`) |
-| Mutants | 30, at most two waived | 64 rows of the three blocks: 59 killed, 3 waived (M07 and M25 of Crescent-TDC by eqy, M41 of the trigger engine by a miter, all in `make formal`), M60 and M64 of the acquisition controller surviving as known issues | `make mutants` (in `bash .ci/run`) |
-| CI time | about 30 minutes on eight cores, under 90 minutes on two | 25.8 minutes (1,547 s) pinned to six of the eight cores, for lint, elab, 229 runs with coverage, 31 proofs and 64 mutant rows; on two cores not met (see known issues) | `bash .ci/run` |
+| Mutants | 30, at most two waived | 64 rows of the three blocks: 59 killed, 4 waived (M07 and M25 of Crescent-TDC by eqy, M41 of the trigger engine and M64 of the acquisition controller by miters, all in `make formal`), M60 of the acquisition controller proved equivalent by a miter and listed as a known survivor | `make mutants` (in `bash .ci/run`) |
+| CI time | about 30 minutes on eight cores, under 90 minutes on two | 69.6 minutes (4,175 s) pinned to two cores (`taskset -c 0,1`) and 28.5 minutes (1,708 s) pinned to the other six of the eight cores, the two runs side by side on clean clones, each for lint, elab, 229 runs with coverage, 39 proofs and 64 mutant rows | `bash .ci/run` |
 
 Per-channel errors of the eight-channel runs, in ps:
 
@@ -346,9 +359,7 @@ registers 10%.
 
 ### Acquisition-memory controller
 
-The controller's figures were measured on the present tree. It has not been
-laid out, its netlist has not been run at gate level and it has no proofs
-yet, so it is not part of a release.
+The controller's figures were measured on the present tree.
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
@@ -360,29 +371,46 @@ yet, so it is not part of a release.
 | Tests | every outcome, setting, command, both sources and the corner cases | 25 top-level tests on each build and 13 unit testbench runs, 63 of 63 runs pass | `make test` (`acq_unit.list`, `acq_regress.list`, `acq_regress_b.list`) |
 | Independent check | NumPy rebuilds the records from the dumped samples and triggers | agrees with every header and data beat of every dumped run (514 records over the 34 runs of the second list) | `make test` (`dv/scripts/ctdc_acq_check.py`) |
 | Coverage | 90% of lines and branches, every cover point | 100% of lines (693 of 693), 99.6% of branches (236 of 237), every cover point of the controller hit | `make ci` (`make coverage`) |
-| Mutants | | 14 rows, two from each unit: 12 killed by unit tests and `acq_smoke`, M60 and M64 surviving as known issues (equivalent by reading) | `make mutants` (in `bash .ci/run`) |
-| Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +476 ps (input to register; register to register +1,047 ps) | `make synth UNIT=ctdc_acq_top BUILD_SIZE=large` |
-| Size | | 37,787 cells, 40,338 um2 with 19 macros (eight fakeram7_256x256, eight fakeram7_64x256, one fakeregfile_128x64, two fakeregfile_64x64) | `make synth UNIT=ctdc_acq_top BUILD_SIZE=large` |
+| Formal proofs | the five invariants of the specification, at reduced sizes where the full one does not close | segment ownership of writes and reads, one outcome per accepted trigger and records in accepted order (full segment range and cycle width, one or two channels), readout stream order and data under any TREADY (two channels, one lane of the word), the bank slot (four channels) and the delay line for every DELAY (one channel): 6 proofs by k-induction, 2 to 67 s each, with their checkers bound into the simulation runs | `make formal` (in `bash .ci/run`, two cores) |
+| Mutants | at least 12 rows, each killed by a named test, at most one waived with a proof | 14 rows, two from each unit: 12 killed by unit tests and `acq_smoke`, M64 waived and proved equivalent by a SymbiYosys miter, M60 proved equivalent by a miter too but listed as a known survivor, because only one row may be waived | `make mutants`, `make formal` (in `bash .ci/run`) |
+| Gate level | known control outputs from X, one top-level test | every control output known for all 644 cycles after reset; 9 records (9 header and 72 data beats, one across the cycle wrap) bit for bit, each header exactly 3 cycles after its close, 30 beats held under TREADY low, 72 APB checks; 26 s in Icarus | `make gate UNIT=ctdc_acq_top`, small build |
+| Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +476 ps (input to register; register to register +1,047 ps), large build; +473.5 ps (register to register +1,006 ps), small build | `make synth UNIT=ctdc_acq_top` |
+| Size | | large build 37,787 cells, 40,338 um2 with 19 macros (eight fakeram7_256x256, eight fakeram7_64x256, one fakeregfile_128x64, two fakeregfile_64x64); small build 29,503 cells, 21,943 um2 with 11 macros | `make synth UNIT=ctdc_acq_top` |
+| Clock, after layout | 450 MHz, WC and BC, every net routed, no DRC | not met: the detailed router ran out of memory on the large build and was stopped at 20.8 GB, still growing, on the small one. After global routing the setup slack at WC was +118.3 ps (large build) and +257.7 ps (small build), with no negative slack | `make pnr UNIT=ctdc_acq_top` (stopped in detailed routing) |
 
 The large build is above the plan's estimate of 15,000 to 30,000 cells. The
 delay line (input register, even-delay and bypass register and output
 multiplexers, 11,844 cells) and the readout (output FIFO of four beats, output
 register, previous word and rotator, 12,552 cells) take most of it.
 
+The controller was not laid out to the end. Its macros have their pins on one
+edge, and at 40% core utilization with the usual 2 um halo the macro placer
+packed them side by side, so buffers at their pins found no legal site and
+detailed placement failed. With 20 um channels at 30% utilization (a die of
+372 um for the large build) placement, clock tree and global routing pass,
+but the clock tree is about 850 ps deep, which at first took an output's
+whole setup budget, because output delays were then taken from the ideal
+clock. With output delays taken from the propagated clock, like input delays,
+the large build reached global routing with +118.3 ps of setup slack. Its
+detailed router then grew to 24.3 GB at 20% of its first pass on four threads
+and was killed by the kernel for lack of memory (66,494 nets). The small
+build (a die of 274 um, 42,138 nets) reached global routing with +257.7 ps,
+and its router had 20.8 GB at 30% of its first pass and still growing when we
+stopped it, with about 3 GB of other jobs beside it. The trigger engine's
+router, for comparison, grew from 6.4 GB to 17.5 GB over its first pass. The
+router's memory scales with its threads, so a run on fewer threads or on a
+machine with more memory is the next step.
+
 ## Known issues
 
 Known issues, missed targets and features not yet built are listed, each with
-its reason, in `dv/tests/known_issues.list`. There are three:
+its reason, in `dv/tests/known_issues.list`. There are two:
 
-- `make ci` is not yet under 90 minutes on two cores. On eight cores it
-  takes about half an hour (25.8 minutes pinned to six cores), but pinned to
-  two cores it had finished only the builds, the proofs and 82 of 229
-  simulation runs after 58 minutes, and the timestamp proof ran past its
-  600 s limit beside the simulation runs there (the limit is now 1,200 s).
-- Mutants M60 and M64 of the acquisition controller (reset values of a read
-  bank select and of a done edge register) survive. Both are equivalent by
-  reading, because neither register is read before it is loaded, but neither
-  has a proof yet.
-
-The acquisition controller has not been laid out, its netlist has not been
-run at gate level and it has no proofs yet, so it is not part of a release.
+- The acquisition controller has no finished layout. Its detailed router ran
+  out of this machine's 23 GB on the large build and was heading past it on
+  the small build, after global routing had passed with positive setup slack
+  on both (see its results above).
+- Mutant M60 of the acquisition controller (reset value of a read bank
+  select) survives its test. It is proved equivalent by a miter in `make
+  formal`, but the controller may waive one row and M64 takes that place, so
+  M60 is listed rather than waived.
