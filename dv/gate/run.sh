@@ -52,7 +52,7 @@ for unit in "${units[@]}"; do
       ;;
   esac
   start=$SECONDS
-  if iverilog -g2012 -o "$dir/$top.vvp" -s "$top" "${sources[@]}" "$netlist" "${cells[@]}" \
+  if iverilog -g2012 -I "$here" -o "$dir/$top.vvp" -s "$top" "${sources[@]}" "$netlist" "${cells[@]}" \
       && vvp -n "$dir/$top.vvp" | tee "$dir/gate.log" && grep -q '^PASSED' "$dir/gate.log"; then
     echo "gate $unit: pass in $((SECONDS - start)) s"
   else
