@@ -15,7 +15,7 @@ VLT_WAIVE  := rtl/lint/ctdc.vlt
 export TMPDIR := /tmp
 export CCACHE_DIR := $(abspath $(BUILD)/ccache)
 
-.PHONY: all ci test-mutants lint elab test test-long coverage formal mutants mutants-draw synth pnr gate clean
+.PHONY: all ci test-mutants lint elab test test-long coverage formal mutants mutants-draw synth pnr pnr-acq gate clean
 
 all: lint elab test
 
@@ -88,6 +88,11 @@ synth:
 
 pnr:
 	bash syn/run.sh pnr $(BUILD)/pnr "$(UNIT)" "$(BUILD_SIZE)"
+
+# The acquisition controller's seven units, one by one at the small-build parameters
+pnr-acq:
+	bash syn/run.sh pnr $(BUILD)/pnr "ctdc_acq_trig ctdc_acq_delay ctdc_acq_write ctdc_acq_seg \
+	  ctdc_acq_mem ctdc_acq_read ctdc_acq_regs" small
 
 # GATE-LEVEL SIMULATION
 # The three tops by default, or the one named by UNIT.

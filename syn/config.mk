@@ -8,17 +8,22 @@ ifeq ($(BUILD_SIZE),large)
   param_NumCh            = NumCh 8
   param_NumEng           = NumEng 2
   trig_NumCh             = NumCh 4
-  acq_params             = NumCh 4 NumTdc 8
+  acq_NumCh              = NumCh 4
+  acq_NumTdc             = NumTdc 8
 else ifeq ($(BUILD_SIZE),small)
   param_NumCh            = NumCh 2
   param_NumEng           = NumEng 1
   trig_NumCh             = NumCh 2
-  acq_params             = NumCh 2 NumTdc 2
+  acq_NumCh              = NumCh 2
+  acq_NumTdc             = NumTdc 2
 else
   $(error BUILD_SIZE must be large or small, not '$(BUILD_SIZE)')
 endif
+acq_params               = $(acq_NumCh) $(acq_NumTdc)
+acq_units                = ctdc_acq_trig ctdc_acq_delay ctdc_acq_write ctdc_acq_seg ctdc_acq_mem \
+                           ctdc_acq_read ctdc_acq_regs
 units                    = ctdc_top ctdc_ingress ctdc_hist ctdc_cdf ctdc_lut ctdc_drift ctdc_merge ctdc_seq \
-                           ctdc_trig_top ctdc_acq_top
+                           ctdc_trig_top ctdc_acq_top $(acq_units)
 ifeq ($(filter $(UNIT),$(units)),)
   $(error UNIT must be one of $(units), not '$(UNIT)')
 endif
@@ -38,9 +43,19 @@ ifeq ($(UNIT),ctdc_trig_top)
   # It holds constants, not state, so the RAM size limit does not apply to it.
   export SYNTH_MEMORY_MAX_BITS = 8192
 endif
-ifeq ($(UNIT),ctdc_acq_top)
+# The controller and each of its units take the build parameters that they have.
+ifneq ($(filter $(UNIT),ctdc_acq_top $(acq_units)),)
   param_names            =
   top_params             = $(acq_params)
+endif
+ifneq ($(filter $(UNIT),ctdc_acq_delay ctdc_acq_write ctdc_acq_mem ctdc_acq_read),)
+  top_params             = $(acq_NumCh)
+endif
+ifeq ($(UNIT),ctdc_acq_trig)
+  top_params             = $(acq_NumTdc)
+endif
+ifeq ($(UNIT),ctdc_acq_seg)
+  top_params             =
 endif
 
 export DESIGN_NAME       = $(UNIT)
@@ -49,7 +64,7 @@ export VERILOG_TOP_PARAMS = $(foreach name,$(param_names),$(param_$(name))) $(to
 
 # SOURCES
 export CTDC_ROOT        ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-file_list                = $(if $(filter ctdc_trig_top,$(UNIT)),rtl/ctdc_trig.f,$(if $(filter ctdc_acq_top,$(UNIT)),rtl/ctdc_acq.f,rtl/ctdc.f))
+file_list                = $(if $(filter ctdc_trig_top,$(UNIT)),rtl/ctdc_trig.f,$(if $(filter ctdc_acq_top $(acq_units),$(UNIT)),rtl/ctdc_acq.f,rtl/ctdc.f))
 export VERILOG_FILES     = $(addprefix $(CTDC_ROOT)/,$(shell grep -v '^+' $(CTDC_ROOT)/$(file_list)))
 export VERILOG_INCLUDE_DIRS = $(CTDC_ROOT)/rtl/include
 export VERILOG_DEFINES   = -D CTDC_ASAP7
@@ -63,7 +78,7 @@ export ADDER_MAP_FILE   :=
 
 # MACROS AND CORNERS
 # The acquisition controller uses its own macro shapes and none of the TDC's SRAM.
-ifeq ($(UNIT),ctdc_acq_top)
+ifneq ($(filter $(UNIT),ctdc_acq_top $(acq_units)),)
   ctdc_macros            = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
 else
   ctdc_macros            = fakeram7_2048x39 fakeregfile_64x64
@@ -99,6 +114,22 @@ ifeq ($(UNIT),ctdc_acq_top)
   export MACRO_PLACE_HALO = 10 10
 else
   export MACRO_PLACE_HALO = 2 2
+endif
+
+# The small controller and its two memory units have their macros placed by
+# syn/ctdc_acq_macros.tcl in columns whose pin edges face the cells, in a die sized around the
+# columns so that the detailed router's grid stays small. The outer columns wall off the sides,
+# so the pins go on the top and bottom edges.
+ctdc_acq_die_ctdc_acq_top   = 224.64 174.96
+ctdc_acq_die_ctdc_acq_mem   = 122.04 174.96
+ctdc_acq_die_ctdc_acq_delay = 122.04 101.52
+ctdc_acq_die                = $(ctdc_acq_die_$(UNIT))
+ifneq ($(and $(filter small,$(BUILD_SIZE)),$(ctdc_acq_die)),)
+  export DIE_AREA        = 0 0 $(ctdc_acq_die)
+  # Core 2.16 um inside the die on every side
+  export CORE_AREA       = 2.16 2.16 $(foreach size,$(ctdc_acq_die),$(shell python3 -c 'print(f"{$(size) - 2.16:.2f}")'))
+  export MACRO_PLACEMENT_TCL = $(CTDC_ROOT)/syn/ctdc_acq_macros.tcl
+  export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 endif
 
 # TIMING REPAIR

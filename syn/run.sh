@@ -9,8 +9,11 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
 mkdir -p "$out"
 export TMPDIR=/tmp
+cores=${NUM_CORES:-4}
+# The detailed router's memory grows with its threads, so ROUTE_CORES can give it fewer.
+route_cores=${ROUTE_CORES:-$cores}
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" CTDC_ROOT="$root"
-  WORK_HOME="$out" NUM_CORES="${NUM_CORES:-4}")
+  WORK_HOME="$out")
 figures=(clock_period_ps setup_wns_ps setup_tns_ps reg2reg_wns_ps reg2reg_tns_ps in2reg_wns_ps
   in2reg_tns_ps reg2out_wns_ps reg2out_tns_ps in2out_paths hold_wns_ps hold_tns_ps
   reg2reg_hold_wns_ps cells area_um2 macros)
@@ -22,8 +25,9 @@ layout() {
   local reports=$out/reports/asap7/$nick/base
   local start=$SECONDS
   rm -f "$reports/ctdc_signoff.txt"
-  "${flow[@]}" UNIT="$unit" BUILD_SIZE="$size" finish || return 1
-  "${flow[@]}" UNIT="$unit" BUILD_SIZE="$size" run RUN_SCRIPT="$root/syn/sta.tcl" \
+  "${flow[@]}" NUM_CORES="$cores" UNIT="$unit" BUILD_SIZE="$size" grt || return 1
+  "${flow[@]}" NUM_CORES="$route_cores" UNIT="$unit" BUILD_SIZE="$size" finish || return 1
+  "${flow[@]}" NUM_CORES="$cores" UNIT="$unit" BUILD_SIZE="$size" run RUN_SCRIPT="$root/syn/sta.tcl" \
     CTDC_STAGE=final CTDC_REPORT="$reports/ctdc_signoff.txt" RUN_LOG_NAME_STEM=ctdc_signoff \
     || return 1
   echo "layout $nick: $((SECONDS - start)) s wall time"
@@ -37,9 +41,9 @@ case $step in
     nick=${unit}_$size
     report=$out/$nick/timing.txt
     mkdir -p "$out/$nick"
-    "${flow[@]}" UNIT="$unit" BUILD_SIZE="$size" synth
+    "${flow[@]}" NUM_CORES="$cores" UNIT="$unit" BUILD_SIZE="$size" synth
     rm -f "$report" "$report.paths"
-    "${flow[@]}" UNIT="$unit" BUILD_SIZE="$size" run RUN_SCRIPT="$root/syn/sta.tcl" \
+    "${flow[@]}" NUM_CORES="$cores" UNIT="$unit" BUILD_SIZE="$size" run RUN_SCRIPT="$root/syn/sta.tcl" \
       CTDC_STAGE=synth CTDC_REPORT="$report" RUN_LOG_NAME_STEM=ctdc_sta
     cat "$report"
 
