@@ -92,30 +92,6 @@ export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY   = fake.*
 
 # FLOORPLAN AND PLACEMENT
-# A unit with SRAM macros needs a core taller than the 167 um macro, so its utilization is low.
-# The whole block's six SRAMs are most of its area.
-ifeq ($(UNIT),ctdc_hist)
-  export CORE_UTILIZATION ?= 15
-else ifeq ($(UNIT),ctdc_top)
-  export CORE_UTILIZATION ?= 25
-else ifeq ($(UNIT),ctdc_lut)
-  export CORE_UTILIZATION ?= 20
-else ifeq ($(UNIT),ctdc_acq_top)
-  # Nineteen macros take 35,500 um2 of the controller's 40,300; the cells need room at their pins.
-  export CORE_UTILIZATION ?= 30
-else
-  export CORE_UTILIZATION ?= 45
-endif
-export PLACE_DENSITY    ?= 0.55
-# The controller's sixteen SRAMs have their pins (525 on the larger) on one edge. With a 2 um halo the macro
-# placer packed them side by side, and the buffers that repair put at their pins found no free
-# site within reach, so the controller's macros keep channels of 20 um.
-ifeq ($(UNIT),ctdc_acq_top)
-  export MACRO_PLACE_HALO = 10 10
-else
-  export MACRO_PLACE_HALO = 2 2
-endif
-
 # The small controller and its two memory units have their macros placed by
 # syn/ctdc_acq_macros.tcl in columns whose pin edges face the cells, in a die sized around the
 # columns so that the detailed router's grid stays small. The outer columns wall off the sides,
@@ -130,6 +106,30 @@ ifneq ($(and $(filter small,$(BUILD_SIZE)),$(ctdc_acq_die)),)
   export CORE_AREA       = 2.16 2.16 $(foreach size,$(ctdc_acq_die),$(shell python3 -c 'print(f"{$(size) - 2.16:.2f}")'))
   export MACRO_PLACEMENT_TCL = $(CTDC_ROOT)/syn/ctdc_acq_macros.tcl
   export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+else
+  # A unit with SRAM macros needs a core taller than the 167 um macro, so its utilization is low.
+  # The whole block's six SRAMs are most of its area.
+  ifeq ($(UNIT),ctdc_hist)
+    export CORE_UTILIZATION ?= 15
+  else ifeq ($(UNIT),ctdc_top)
+    export CORE_UTILIZATION ?= 25
+  else ifeq ($(UNIT),ctdc_lut)
+    export CORE_UTILIZATION ?= 20
+  else ifeq ($(UNIT),ctdc_acq_top)
+    # Nineteen macros take 35,500 um2 of the controller's 40,300; the cells need room at their pins.
+    export CORE_UTILIZATION ?= 30
+  else
+    export CORE_UTILIZATION ?= 45
+  endif
+endif
+export PLACE_DENSITY    ?= 0.55
+# The controller's sixteen SRAMs have their pins (525 on the larger) on one edge. With a 2 um halo the macro
+# placer packed them side by side, and the buffers that repair put at their pins found no free
+# site within reach, so the controller's macros keep channels of 20 um.
+ifeq ($(UNIT),ctdc_acq_top)
+  export MACRO_PLACE_HALO = 10 10
+else
+  export MACRO_PLACE_HALO = 2 2
 endif
 
 # TIMING REPAIR
