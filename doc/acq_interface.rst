@@ -132,7 +132,7 @@ Software sets
 so that the trigger is judged in the writer cycle of its own word. For the
 trigger engine fed with the same words in the same cycles, Lt - La = 15 and
 DELAY = 20. For Crescent-TDC, Lt is 74 plus the insertion offset in whole
-cycles (rounded up), less the ADC front end's latency La. A larger DELAY makes
+cycles (rounded up), so DELAY = 79 + ceil(O) - La. A larger DELAY makes
 triggers arrive before their words, which the controller accepts too, but a
 trigger judged before the previous record has closed is refused as busy, so
 the dead time grows with the excess.
