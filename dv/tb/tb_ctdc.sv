@@ -18,8 +18,6 @@ module tb_ctdc
   logic   clk;
   logic   rst_n;
   longint cyc;  // cycle ending at the current edge, -1 in reset
-  longint edge_count = 0;
-  longint max_cycles;
 
   ctdc_tb_clock #(
       .PeriodFs(TRefFs)
@@ -28,16 +26,6 @@ module tb_ctdc
       .rst_no (rst_n),
       .cycle_o(cyc)
   );
-
-  // The reset tests set rst_ni and wait on high_edges, so the clock module follows the one and
-  // gives the other. The loop is an initial block because Verilator runs an always block once at
-  // time 0, which would pull the reset low before a quarter period.
-  logic rst_ni = 1'b0;
-  int   high_edges;
-
-  initial forever @(rst_ni) u_clock.drive_reset(rst_ni);
-
-  assign high_edges = u_clock.high_edges;
 
   // DUT
   logic       [     NumCh-1:0] trig_arm;
@@ -178,33 +166,14 @@ module tb_ctdc
   );
 
   // TEST SUPPORT
-  int unsigned seed;
-  string       test_name;
-  int unsigned tb_errors = 0;
+  `include "ctdc_tb_support.svh"
 
-  function automatic void tb_error(string msg);
-    tb_errors++;
-    if (tb_errors <= 20) $display("ERROR cycle %0d: %s", cyc, msg);
+  // The models follow rst_n themselves.
+  function automatic void tb_reset_begin();
   endfunction
 
-  function automatic void tb_info(string msg);
-    $display("[%0d] %s", cyc, msg);
+  function automatic void tb_reset_end();
   endfunction
-
-  task automatic wait_cycles(int n);
-    repeat (n) @(posedge clk);
-  endtask
-
-  // Asserts reset away from the clock edges and returns at the edge that starts cycle 0.
-  task automatic tb_reset(int cycles = 4);
-    @(negedge clk);
-    #(TRefFs / 7);
-    rst_ni = 1'b0;
-    repeat (cycles) @(negedge clk);
-    #(TRefFs / 5);
-    rst_ni = 1'b1;
-    do @(posedge clk); while (high_edges != 1);
-  endtask
 
   task automatic wait_init(int limit = 3 * InitCycles);
     logic   [31:0] status;
@@ -252,15 +221,6 @@ module tb_ctdc
     end
   endtask
 
-  // WATCHDOG
-  always @(posedge clk) begin
-    edge_count++;
-    if (edge_count > max_cycles) begin
-      tb_error($sformatf("watchdog: %0d cycles", max_cycles));
-      tb_finish();
-    end
-  end
-
   // TESTS
   `include "ctdc_tests_trigger.svh"
   `include "ctdc_tests_cal.svh"
@@ -287,10 +247,7 @@ module tb_ctdc
 
   initial begin
     bit found;
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "latency";
-    if (!$value$plusargs("MAXCYC=%d", max_cycles)) max_cycles = DefaultMaxCycles;
-    void'($urandom(seed));
+    tb_plusargs("latency");
     $display("test %s, seed %0d, NumCh %0d, NumEng %0d", test_name, seed, NumCh, NumEng);
     found = 1'b0;
     run_trigger_test(test_name, found);

@@ -49,8 +49,6 @@ module tb_ctdc_acq
   logic   clk;
   logic   rst_n;
   longint cyc;  // cycle ending at the current edge, -1 in reset
-  longint edge_count = 0;
-  longint max_cycles;
 
   ctdc_tb_clock #(
       .PeriodFs(TRefFs)
@@ -255,56 +253,28 @@ module tb_ctdc_acq
   );
 
   // TEST SUPPORT
+  `include "ctdc_tb_support.svh"
+
   localparam longint unsigned CycleMask = (64'd1 << 48) - 1;
   longint          align_cycle = 0;  // testbench cycle that presents align_base
   longint unsigned align_base = 0;
   bit              adc_running = 1'b0;
-  int unsigned     seed;
-  string           test_name;
-  int unsigned     tb_errors = 0;
   int unsigned     min_records = 1;  // packets the test must see checked
   int unsigned     min_responses = 1;
 
-  function automatic void tb_error(string msg);
-    tb_errors++;
-    if (tb_errors <= 30) $display("ERROR cycle %0d: %s", cyc, msg);
-  endfunction
-
-  function automatic void tb_info(string msg);
-    $display("[%0d] %s", cyc, msg);
-  endfunction
-
-  task automatic wait_cycles(int n);
-    repeat (n) @(posedge clk);
-  endtask
-
-  // Returns just after the rising edge that starts cycle n, so that a transfer called then has
-  // its setup phase in cycle n.
-  task automatic at_cycle(longint n);
-    @(negedge clk);
-    if (cyc >= n) tb_error($sformatf("cycle %0d wanted, already in cycle %0d", n, cyc));
-    while (cyc < n - 1) @(negedge clk);
-    @(posedge clk);
-  endtask
-
-  // Asserts reset away from the clock edges and returns at the edge that starts cycle 0. The
-  // trigger models lose what they hold, and the stream runs on with cycle 0 presenting the next
-  // word.
-  task automatic tb_reset(int cycles = 4);
-    @(negedge clk);
-    #(TRefFs / 7);
-    u_clock.drive_reset(1'b0);
+  // The trigger models lose what they hold in reset, and the stream runs on with cycle 0
+  // presenting the next word.
+  function automatic void tb_reset_begin();
     u_tdc.flush();
     u_trig.flush();
-    repeat (cycles) @(negedge clk);
-    #(TRefFs / 5);
-    u_clock.drive_reset(1'b1);
-    do @(posedge clk); while (u_clock.high_edges != 1);
+  endfunction
+
+  function automatic void tb_reset_end();
     if (adc_running) begin
       align_cycle = 0;
       align_base  = u_adc.next_cycle();
     end
-  endtask
+  endfunction
 
   function automatic void apb_rules();
     u_apb.clear_wait_rules();
@@ -499,15 +469,6 @@ module tb_ctdc_acq
     wait_cycles(8);
   endtask
 
-  // WATCHDOG
-  always @(posedge clk) begin
-    edge_count++;
-    if (edge_count > max_cycles) begin
-      tb_error($sformatf("watchdog: %0d cycles", max_cycles));
-      tb_finish();
-    end
-  end
-
   // TESTS
   `include "ctdc_acq_tests_basic.svh"
   `include "ctdc_acq_tests_regs.svh"
@@ -555,12 +516,9 @@ module tb_ctdc_acq
   initial begin
     bit    found;
     string dump_path;
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "acq_smoke";
-    if (!$value$plusargs("MAXCYC=%d", max_cycles)) max_cycles = DefaultMaxCycles;
+    tb_plusargs("acq_smoke");
     if ($value$plusargs("DUMP=%s", dump_path)) u_sb.dump_open(dump_path);
     u_sb.verbose = $test$plusargs("VERBOSE");
-    void'($urandom(seed));
     apb_rules();
     $display("test %s, seed %0d, NumCh %0d, NumTdc %0d", test_name, seed, NumCh, NumTdc);
     found = 1'b0;

@@ -14,8 +14,6 @@ module tb_ctdc_trig
   logic   clk;
   logic   rst_n;
   longint cyc;  // cycle ending at the current edge, -1 in reset
-  longint edge_count = 0;
-  longint max_cycles;
 
   ctdc_tb_clock #(
       .PeriodFs(TRefFs)
@@ -24,16 +22,6 @@ module tb_ctdc_trig
       .rst_no (rst_n),
       .cycle_o(cyc)
   );
-
-  // The reset tests set rst_ni and wait on high_edges, so the clock module follows the one and
-  // gives the other. The loop is an initial block because Verilator runs an always block once at
-  // time 0, which would pull the reset low before a quarter period.
-  logic rst_ni = 1'b0;
-  int   high_edges;
-
-  initial forever @(rst_ni) u_clock.drive_reset(rst_ni);
-
-  assign high_edges = u_clock.high_edges;
 
   // DUT
   logic                                  adc_valid;
@@ -122,50 +110,30 @@ module tb_ctdc_trig
   );
 
   // TEST SUPPORT
+  `include "ctdc_tb_support.svh"
+
   localparam longint unsigned CycleMask = (64'd1 << 48) - 1;
   longint          align_cycle = 0;  // testbench cycle that presents align_base
   longint unsigned align_base = 0;
   longint unsigned start_base = 0;  // adc cycle of the first word of the stream
   bit              adc_running = 1'b0;
-  int unsigned seed;
-  string       test_name;
   string       dump_dir;
-  int unsigned tb_errors = 0;
   int unsigned min_records = 1;  // records the test must see checked
   bit          numpy_check = 1'b0;
   string       dump_stem = "";
 
-  function automatic void tb_error(string msg);
-    tb_errors++;
-    if (tb_errors <= 30) $display("ERROR cycle %0d: %s", cyc, msg);
-  endfunction
-
-  function automatic void tb_info(string msg);
-    $display("[%0d] %s", cyc, msg);
-  endfunction
-
-  task automatic wait_cycles(int n);
-    repeat (n) @(posedge clk);
-  endtask
-
-  // Asserts reset away from the clock edges and returns at the edge that starts cycle 0.
-  task automatic tb_reset(int cycles = 4);
+  function automatic void tb_reset_begin();
     apb_rules();
-    @(negedge clk);
-    #(TRefFs / 7);
-    rst_ni = 1'b0;
-    repeat (cycles) @(negedge clk);
-    #(TRefFs / 5);
-    rst_ni = 1'b1;
-    do @(posedge clk); while (high_edges != 1);
+  endfunction
 
-    // The stream runs on through the reset and the cycle count restarts, so the next word drawn
-    // is presented in cycle 0.
+  // The stream runs on through the reset and the cycle count restarts, so the next word drawn is
+  // presented in cycle 0.
+  function automatic void tb_reset_end();
     if (adc_running) begin
       align_cycle = 0;
       align_base  = next_adc_cycle();
     end
-  endtask
+  endfunction
 
   // An accepted APPLY holds its access phase for eight wait states.
   function automatic void apb_rules();
@@ -274,15 +242,6 @@ module tb_ctdc_trig
     u_adc.ramp(ch, t - SampleFs / 2, v, SampleFs / 2);
   endfunction
 
-  // Returns just after the rising edge that starts cycle n, so that a transfer called then has
-  // its setup phase in cycle n.
-  task automatic at_cycle(longint n);
-    @(negedge clk);
-    if (cyc >= n) tb_error($sformatf("cycle %0d wanted, already in cycle %0d", n, cyc));
-    while (cyc < n - 1) @(negedge clk);
-    @(posedge clk);
-  endtask
-
   task automatic wait_records(int unsigned count, int limit = 20000);
     int waited;
     waited = 0;
@@ -335,15 +294,6 @@ module tb_ctdc_trig
     wait_cycles(cycles);
   endtask
 
-  // WATCHDOG
-  always @(posedge clk) begin
-    edge_count++;
-    if (edge_count > max_cycles) begin
-      tb_error($sformatf("watchdog: %0d cycles", max_cycles));
-      tb_finish();
-    end
-  end
-
   // TESTS
   `include "ctdc_trig_tests_modes.svh"
   `include "ctdc_trig_tests_accept.svh"
@@ -391,10 +341,7 @@ module tb_ctdc_trig
 
   initial begin
     bit found;
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "trig_edge";
-    if (!$value$plusargs("MAXCYC=%d", max_cycles)) max_cycles = DefaultMaxCycles;
-    void'($urandom(seed));
+    tb_plusargs("trig_edge");
     $display("test %s, seed %0d, NumCh %0d", test_name, seed, NumCh);
     found = 1'b0;
     run_modes_test(test_name, found);
