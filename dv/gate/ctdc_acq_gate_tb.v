@@ -30,6 +30,10 @@ module ctdc_acq_gate_tb;
   localparam integer JudgeLag  = 7;
   localparam integer HeaderLag = 3;
 
+  // TREADY is held low through reset and until this cycle after it. With TREADY high the output
+  // register is free and loads 0, which would hide a stream output flop without reset.
+  localparam integer ReadyLowUntil = 16;
+
   // Word 299 of the stream has adc_cycle 0, so the record of word 300 spans the wrap.
   localparam [47:0] Base = 48'hFFFF_FFFF_FFFF - 48'd298;
 
@@ -375,9 +379,12 @@ module ctdc_acq_gate_tb;
   reg [23:0] engine_width;
   reg [15:0] engine_seq;
 
+  reg ready_low = 1'b1;
+
   always @(negedge clk) begin
     word_index = now - stream_start;
-    tready = (now % 3) != 2;
+    if (reset_seen && rst_ni && now >= ReadyLowUntil) ready_low = 1'b0;
+    tready = !ready_low && (now % 3) != 2;
     tp     = {NumTdc * TpLaneW{1'b0}};
     trig   = {TrigW{1'b0}};
     if (word_index >= 0 && word_index < Words) begin
@@ -430,6 +437,8 @@ module ctdc_acq_gate_tb;
   integer    headers_seen = 0;
   integer    data_beats = 0;
   integer    held_cycles = 0;
+  integer    ready_low_reset = 0;
+  integer    ready_low_after = 0;
   reg        held = 1'b0;
   reg [WordW-1:0] held_data;
   reg [2:0]  held_user;
@@ -441,6 +450,7 @@ module ctdc_acq_gate_tb;
     if (reset_seen && (!rst_ni || now < 0)) begin
       if (reset_edges > 0) begin
         reset_cycles = reset_cycles + 1;
+        if (tready === 1'b0) ready_low_reset = ready_low_reset + 1;
         if (tvalid !== 1'b0 || tdata !== {WordW{1'b0}} || tuser !== 3'd0 || tlast !== 1'b0 ||
             prdata !== 32'd0 || pready !== 1'b0 || pslverr !== 1'b0 || irq !== 1'b0)
           fail("output not low in reset");
@@ -453,6 +463,16 @@ module ctdc_acq_gate_tb;
                  pready, pslverr, irq);
       end
       if (pready === 1'b1 && ^prdata === 1'bx) fail("prdata_o unknown with pready_o");
+
+      // No packet can start before CTRL is written, so the stream outputs keep their reset values.
+      if (ready_low) begin
+        ready_low_after = ready_low_after + 1;
+        if (tvalid !== 1'b0 || tdata !== {WordW{1'b0}} || tuser !== 3'd0 || tlast !== 1'b0) begin
+          fail("stream output not low after reset with TREADY low");
+          $display("  tvalid %b tlast %b tuser %b, tdata known %b", tvalid, tlast, tuser,
+                   ^tdata !== 1'bx);
+        end
+      end
 
       // A beat held under TREADY low keeps every field.
       if (held) begin
@@ -517,7 +537,7 @@ module ctdc_acq_gate_tb;
     adc_word  = {NumCh * WordW{1'b0}};
     tp        = {NumTdc * TpLaneW{1'b0}};
     trig      = {TrigW{1'b0}};
-    tready    = 1'b1;
+    tready    = 1'b0;
     psel      = 1'b0;
     penable   = 1'b0;
     pwrite    = 1'b0;
@@ -615,12 +635,16 @@ module ctdc_acq_gate_tb;
     if (held_cycles < 10) fail("too few beats held under TREADY low");
     if (known_cycles < Words + 100) fail("too few cycles checked after reset");
     if (reset_cycles < 3) fail("too few cycles checked in reset");
+    if (ready_low_reset != reset_cycles) fail("TREADY not low in every cycle of reset");
+    if (ready_low_after < ReadyLowUntil) fail("too few cycles checked with TREADY low after reset");
     if (checks < 35) fail("too few register checks");
     $display("%0d records checked (%0d header and %0d data beats), %0d beats held under TREADY low",
              headers_seen, headers_seen, data_beats, held_cycles);
     $display("stream of %0d words from cycle %0d, run ended in cycle %0d", Words, stream_start, now);
     $display("%0d APB checks, %0d cycles checked after reset and %0d in reset", checks,
              known_cycles, reset_cycles);
+    $display("TREADY low in %0d cycles of reset and %0d after it, stream outputs low", ready_low_reset,
+             ready_low_after);
     if (errors == 0) $display("PASSED");
     else $display("FAILED: %0d errors", errors);
     $finish;
