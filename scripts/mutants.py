@@ -63,8 +63,13 @@ UNIT_TEST = {
     "acq_regs": "unit_acq_regs large 1",
 }
 
-# Waived rows allowed in each block: two of Crescent-TDC's 30 rows, one of each companion block's.
-WAIVER_LIMIT = {"Crescent-TDC": 2, "trigger engine": 1, "acquisition controller": 1}
+# Waived rows allowed in each block: two of Crescent-TDC's 30 rows, one of the trigger engine's and
+# two of the acquisition controller's.
+WAIVER_LIMIT = {"Crescent-TDC": 2, "trigger engine": 1, "acquisition controller": 2}
+
+# Blocks whose waivers must name a proof in formal/ that exists
+PROOF_BLOCKS = {"acquisition controller"}
+PROOF_FILE = re.compile(r"\bformal/[\w./-]+\.(?:sby|eqy)\b")
 
 
 def block_of(unit):
@@ -426,6 +431,12 @@ def check(args):
     return status
 
 
+def waiver_proofs(row):
+    """Proof files in formal/ that a row's waiver names and that exist."""
+    return [path for path in PROOF_FILE.findall(row["waiver"])
+            if os.path.normpath(path).startswith("formal/") and os.path.isfile(path)]
+
+
 def known_survivors():
     """Rows that the known-issues list names as survivors still waiting for a test or a proof."""
     ids = set()
@@ -448,6 +459,14 @@ def run(args):
     if not rows:
         print("no mutants to run")
         return 1
+
+    # A waiver of these blocks that names no existing proof is dropped, and the run fails.
+    refused = [row for row in rows
+               if row["waiver"] and block_of(row["unit"]) in PROOF_BLOCKS and not waiver_proofs(row)]
+    for row in refused:
+        print(f"{row['id']}: waiver refused, it names no proof file in formal/ that exists")
+        row["waiver"] = ""
+
     # Slowest rows first: the full testbench before the unit ones, large before small, then by
     # cycle limit.
     def build_cost(row):
@@ -481,6 +500,9 @@ def run(args):
     killed = sum(1 for outcome in outcomes if outcome == "killed")
     print(f"mutants: {killed} killed, {waived} waived, {known} surviving as known issues, "
           f"{bad} not killed")
+    if refused:
+        print(f"{len(refused)} waivers refused")
+        bad += len(refused)
     for block, count in waived_by_block.items():
         if count > WAIVER_LIMIT[block]:
             print(f"{block}: {count} waivers, more than {WAIVER_LIMIT[block]}")
