@@ -450,8 +450,8 @@ M60 ``ctdc_acq_m60.sby``       reset value of ``rd_bank_q`` 1            2     b
   added assertion that the memory units' own read data agree fails in the
   base case.
 
-M64 is the controller's one waiver. M60 is proved as well but stays a known
-survivor in ``dv/tests/known_issues.list``.
+Both miters back the controller's two waivers, M60 and M64. The mutant runner
+refuses a waiver of the controller that names no proof file in ``formal/``.
 
 Results
 -------
