@@ -103,7 +103,7 @@ ctdc_acq_die                = $(ctdc_acq_die_$(UNIT))
 ifneq ($(and $(filter small,$(BUILD_SIZE)),$(ctdc_acq_die)),)
   export DIE_AREA        = 0 0 $(ctdc_acq_die)
   # Core 2.16 um inside the die on every side
-  export CORE_AREA       = 2.16 2.16 $(foreach size,$(ctdc_acq_die),$(shell python3 -c 'print(f"{$(size) - 2.16:.2f}")'))
+  export CORE_AREA      := 2.16 2.16 $(foreach size,$(ctdc_acq_die),$(shell python3 -c 'print(f"{$(size) - 2.16:.2f}")'))
   export MACRO_PLACEMENT_TCL = $(CTDC_ROOT)/syn/ctdc_acq_macros.tcl
   export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 else
