@@ -19,11 +19,11 @@ export CCACHE_DIR := $(abspath $(BUILD)/ccache)
 
 all: lint elab test
 
-# Run lists of the per-landing regression: the TDC's, the trigger engine's and the acquisition
-# controller's.
+# Run lists of the per-landing regression: the TDC's, the trigger engine's, the acquisition
+# controller's and the system test's.
 RUN_LISTS  := dv/tests/regress.list dv/tests/regress_b.list dv/tests/trig_unit.list \
               dv/tests/trig_regress.list dv/tests/acq_unit.list dv/tests/acq_regress.list \
-              dv/tests/acq_regress_b.list
+              dv/tests/acq_regress_b.list dv/tests/sys_regress.list
 
 # Units whose own tests pass take part in the mutant run.
 MUTANT_UNITS ?= ingress,lut,drift,merge,hist,cdf,seq,trig_front,trig_width,trig_serial,trig_accept,trig_interp,trig_regs,acq_trig,acq_delay,acq_write,acq_seg,acq_mem,acq_read,acq_regs

@@ -2,8 +2,9 @@
 # Builds the testbenches and runs every line of the given run lists.
 # Usage: scripts/regress.sh [--coverage|--instrumented] [--build-only] OUT LIST...
 # A run list line is: <test> <large|small> <seed> [plusargs...]
-# Tests named unit_<name> run that unit's own testbench, trig_<name> the trigger engine's and
-# acq_<name> the acquisition-memory controller's.
+# Tests named unit_<name> run that unit's own testbench, trig_<name> the trigger engine's,
+# acq_<name> the acquisition-memory controller's and sys_<name> the system testbench of
+# Crescent-TDC feeding the controller.
 # With --coverage the testbenches are built with line and user cover points, the data of the
 # passing runs is merged and the run fails unless the coverage targets are met. --instrumented
 # builds and runs the same testbenches without merging or checking, so that a mutant shares the
@@ -114,6 +115,13 @@ testbench() {
       tb_dir=acq_$size
       tb_args=(tb_ctdc_acq -GNumCh=4 -GNumTdc=8 -f dv/tb/acq.f)
       [ "$size" = small ] && tb_args[1]=-GNumCh=2 tb_args[2]=-GNumTdc=2 ;;
+    sys_*)
+      # Crescent-TDC and the acquisition controller on one clock. With coverage the counts of the
+      # random initial state are zeroed at the end of the first reset, as in the other tops.
+      tb_dir=sys_$size
+      tb_args=(tb_ctdc_sys -GNumCh=8 -GNumEng=2 -GAcqCh=4 -f dv/tb/sys.f)
+      [ "$size" = small ] && tb_args[1]=-GNumCh=2 tb_args[2]=-GNumEng=1 tb_args[3]=-GAcqCh=2
+      [ $coverage -eq 1 ] && tb_args+=(dv/tb/ctdc_sys_cov.sv) ;;
     *)
       tb_dir=tb_$size
       tb_args=(tb_ctdc -GNumCh=8 -GNumEng=2 -f rtl/ctdc.f -f dv/tb/tb.f)
