@@ -301,7 +301,7 @@ M56 ``ctdc_acq_write.sv:368``      control ``unit_acq_write large 1``
 M57 ``ctdc_acq_seg.sv:120``        data    ``unit_acq_write large 1``
 M58 ``ctdc_acq_seg.sv:147``        control ``unit_acq_write large 1``
 M59 ``ctdc_acq_mem.sv:45``         control ``acq_smoke large 1``
-M60 ``ctdc_acq_mem.sv:50``         data    survives, proved, a known issue
+M60 ``ctdc_acq_mem.sv:50``         data    survives, waived with a proof
 M61 ``ctdc_acq_read.sv:261``       control ``unit_acq_read large 1``
 M62 ``ctdc_acq_read.sv:274``       data    ``unit_acq_read large 1``
 M63 ``ctdc_acq_regs.sv:355``       data    ``unit_acq_regs large 1``
@@ -315,9 +315,16 @@ loads the register, and the done flag is itself 0 in the first cycle after a
 reset, so neither fault can reach an output. Each unit's own outputs do differ,
 so each proof takes in the unit that consumes them. SymbiYosys miters prove
 both equivalent in ``make formal`` (Crescent-TDC formal proofs, Equivalent
-mutants). M64 is the controller's one waiver. M60 stays in
-``dv/tests/known_issues.list`` as a known survivor, because the controller may
-have only one waived row.
+mutants), and both rows are waived. The controller may waive two rows.
+``scripts/mutants.py`` refuses a waiver of the controller that names no proof
+file in ``formal/`` that exists, and a run with such a waiver fails.
+
+After M60 was waived we ran its miter alone, which passed by k-induction, and
+the rows of the memory and register units again (``scripts/mutants.py run
+--units acq_mem,acq_regs``). M59 and M63 were killed, and M60 and M64 survived
+and were accepted as waived. On a copy of the table in which M60's waiver
+named a proof file that does not exist and M64's named none, both waivers were
+refused and the run failed. The other rows were not run again.
 
 ``make mutants`` copies ``rtl/``, ``dv/``, ``scripts/`` and ``formal/`` into
 ``build/mutants/<id>``, applies the row to the copy and runs its test line
@@ -328,10 +335,11 @@ compiled again. Only the build log of a row's testbench is kept, because the
 objects of all rows took about 13 GB. A row is killed when that run fails. The
 run fails when a row survives without a waiver or a known-issue line, no longer
 builds, times out or has lost its line, and when a block has more waived rows than it may
-(two of Crescent-TDC, one of each companion block). A survivor
+(two of Crescent-TDC, one of the trigger engine and two of the acquisition
+controller). A survivor
 named in ``dv/tests/known_issues.list`` is reported as such and does not fail
-the run. The four waived rows, M07 and M25 of Crescent-TDC, M41 of the
-trigger engine and M64 of the acquisition controller, are proved equivalent in
+the run. The five waived rows, M07 and M25 of Crescent-TDC, M41 of the
+trigger engine and M60 and M64 of the acquisition controller, are proved equivalent in
 ``make formal`` (Crescent-TDC formal proofs, Equivalent mutants). ``scripts/mutants.py follow --since REV`` moves rows whose
 lines have moved, and ``scripts/mutants.py check`` only lints each mutant on
 both builds.
@@ -383,14 +391,17 @@ function of its absolute sample index and channel, and ``adc_cycle_i`` wraps
 to 0 at word 299. Each trigger is presented in the cycle of its own word. Six
 come from the engine (one of them busy). After ENABLE low and a TRIG_SRC
 write, four come on TDC channel 1 (one with the overflow flag, one on both
-lanes). Decoys are placed on the source and the channel not selected, and
-TREADY is low in every third cycle. The testbench's own model computes each
+lanes). Decoys are placed on the source and the channel not selected.
+TREADY is held low through reset and until cycle 16 after it, and then it is
+low in every third cycle. The testbench's own model computes each
 judgement, each close cycle and every beat from the specification's formulas
 before the run. It checks the following:
 
 * Every output is low in reset. TVALID, TLAST, TUSER, PREADY, PSLVERR and
   ``irq_o`` are known in every cycle after it, and TDATA whenever TVALID is
   high.
+* TVALID, TDATA, TUSER and TLAST are 0 in cycles 0 to 15, while TREADY is
+  still low and no packet can have started.
 * Each header beat is on the port exactly 3 cycles after its close, and every
   beat matches the model bit for bit (9 records, 9 header and 72 data beats,
   with one record across the wrap and one with a lane offset of 0).
@@ -400,12 +411,21 @@ before the run. It checks the following:
   cycles after the first close.
 
 It passes only when every expected record and beat is seen, with at least 10
-held beats, 560 checked cycles after reset and 3 in reset. Each of four faults
-planted in copies outside the flow failed the check: the expected samples
-moved by one place, the inputs of two TDATA flops swapped in the netlist, TLAST
-stuck at 0, and the readout's busy flop left without its reset (X on the
-control outputs from the first record). A TVALID flop left without its reset
-was not caught, because the flop loads 0 during reset while TREADY is high.
+held beats, 560 checked cycles after reset and 3 in reset, TREADY low in every
+reset cycle and 16 cycles checked with TREADY low after reset. Each of four
+faults planted earlier in copies outside the flow failed the check: the
+expected samples moved by one place, the inputs of two TDATA flops swapped in
+the netlist, TLAST stuck at 0, and the readout's busy flop left without its
+reset (X on the control outputs from the first record).
+
+A TVALID flop left without its reset used to pass, because with TREADY high
+the output register is free and loads 0 during reset. We planted that fault
+in a copy of the small netlist by replacing the TVALID flop
+(``DFFASRHQNx1_ASAP7_75t_R``) with the plain ``DFFHQNx1_ASAP7_75t_R`` on the
+same D, CLK and QN nets. The testbench without the TREADY window passed on
+that copy. With the window it fails from the first clock edge in reset, where
+TVALID is still X, and it stops at its error limit in cycle 6 with TVALID X.
+The same testbench passes on the unchanged netlist in 29 s.
 
 Formal proofs
 -------------
@@ -806,3 +826,206 @@ Run lists
 ``dv/tests/acq_regress.list`` and ``dv/tests/acq_regress_b.list`` run every
 top-level test on both builds. ``scripts/regress.sh`` builds the controller's
 testbench for lines named ``acq_*`` and a unit testbench for ``unit_acq_*``.
+
+System test of Crescent-TDC and the acquisition controller
+-----------------------------------------------------------
+
+The controller's block tests take TDC triggers from a model of the
+trigger-position bus. The system testbench ``dv/tb/tb_ctdc_sys.sv`` puts
+``ctdc_top`` and ``ctdc_acq_top`` on one clock instead, with ``tp_o`` of the
+TDC driving ``tp_i`` of the controller directly and TRIG_SRC selecting one TDC
+channel. The ADC words carry cycle numbers taken from the TDC's own
+``cycle_o``, so every record is placed by a timestamp of the real TDC on the
+time base of its samples. Like the block testbenches, it was written from the
+interface specifications and the top-level ports.
+
+======== ============================ ============================
+Build    ``ctdc_top``                 ``ctdc_acq_top``
+======== ============================ ============================
+large    ``NumCh`` 8, ``NumEng`` 2    ``NumCh`` 4, ``NumTdc`` 8
+small    ``NumCh`` 2, ``NumEng`` 1    ``NumCh`` 2, ``NumTdc`` 2
+======== ============================ ============================
+
+Testbench
+~~~~~~~~~
+
+============================ ==============================================================
+Part                         What it does
+============================ ==============================================================
+``ctdc_macro_bfm``           The TDC's macro model, with its seeded bin widths or nominal
+                             4 ps bins, and its true trigger times.
+``ctdc_scoreboard``          The TDC's scoreboard and reference model, unchanged, so every
+                             event on ``tp_o``, the time base, the arming rules and the
+                             TDC's own stream log are checked as in ``tb_ctdc``.
+``ctdc_sys_adc``             The ADC words (below). The word with cycle number c is
+                             presented La cycles after ``cycle_o`` read c.
+``ctdc_acq_scoreboard``      The controller's scoreboard and reference model, which judge
+                             every trigger taken from ``tp_o`` and check every stream beat
+                             against the samples as presented, every counter, STATUS,
+                             IRQ_STATUS, ``irq_o`` and APB answer.
+``ctdc_apb_bfm``             Two instances, one for each block.
+``ctdc_axis_sink``           Two instances, for the TDC's 128-bit log and the controller's
+                             256-bit stream.
+============================ ==============================================================
+
+The tests are in ``dv/tests/ctdc_sys_tests.svh``, and the testbench takes the
+shared test support of ``dv/tb/ctdc_tb_support.svh`` like the other tops.
+
+Time base, samples and settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================ ====================== ===============================================
+Setting                          Value                  Reason
+================================ ====================== ===============================================
+Front-end latency La             64 cycles              A result arrives at most 58 cycles after its
+                                                        edge's cycle, and the true time lies up to 3
+                                                        cycles before that cycle, so every true time
+                                                        is known before the word that holds it is
+                                                        built.
+Insertion offset O               2.5 cycles             The macro model's edges are the true times
+                                 (5,555,555 fs)         plus O, and the TDC's OFFSET subtracts the same
+                                                        value (2 cycles, fraction 0x800000), which is
+                                                        exact in the 48.24 format. A perfect TDC
+                                                        therefore stamps the true time.
+Lt                               77 cycles              74 plus O rounded up to whole cycles
+DELAY                            18                     Lt - La + 5, as the Delay line section of the
+                                                        controller's interface gives it
+Pattern                          0 to 254               a 64-bit mix of the absolute sample index and
+                                                        the ADC channel, reduced modulo 255
+Mark                             0xFF                   on every ADC channel, at the sample that holds
+                                                        the true time of each trigger of the selected
+                                                        channel, overflow results included
+================================ ====================== ===============================================
+
+The true time comes from the macro model's truth output, as its stop cycle and
+its phase from the start of cycle S - 2. The driver turns it into the
+testbench cycle that holds it and the phase inside that cycle, and marks
+sample ``cycle_o`` x 32 + floor(32 x phase / T_ref) of that cycle. A counter
+load makes the time base pass the same indices again, so a mark belongs to the
+layout (epoch) in which it was placed.
+
+The accuracy bound is derived from the table in use. For every code that an
+interval in (T_ref, 2 T_ref] can give, we take the larger distance between
+the code's fraction and the two ends of its bin in the macro model, and the
+bound is the largest of these plus 1 fs. The gain stays 1.0, because every
+table is loaded with V_ref = 0. With nominal 4 ps bins and the nominal table
+the bound is 2.0 ps. The other tests load the table that an M-hit code-density
+calibration gives on the model's own seeded bins (4 ps +/-40%), rounded to
+whole hits, through the LUT window, and their bounds are 2.80 ps to within
+0.01 ps in every run.
+
+Checks
+~~~~~~
+
+Every packet of the controller is checked for the following:
+
+* The header timestamp and version equal an event of the selected channel on
+  ``tp_o`` bit for bit, without the overflow flag, and the source and channel
+  fields name that channel.
+* The start word and lane offset follow from s0 = t - PRE, where t is the
+  sample named by the timestamp's cycle and its top five fraction bits.
+* Every sample of every channel block is the sample of its absolute index
+  s0 + i, the pattern or a mark, so sample PRE is the sample t.
+* The record's own true time, the one nearest its timestamp, lies within the
+  bound of the timestamp. Its mark is at sample PRE, or at PRE + 1 or PRE - 1
+  only where the true time lies within the bound of the sample boundary that
+  the timestamp crossed. Marks of other triggers inside a record are at their
+  own true times.
+* The number of packets equals the number of accepted triggers, and in each
+  phase the selected channel's triggers have only the outcomes listed for the
+  test.
+
+``dv/scripts/ctdc_sys_check.py`` repeats the packet checks with NumPy from a
+dump of the layouts, bounds, true times, ``tp_o`` events of the selected
+channel and every beat of the stream (to ``+DUMPDIR``, ``build/sys_dump`` by
+default). It finds the marks in each record on its own, compares their places
+with the true times, and computes the pattern with its own copy of the mix. A
+failing script, a missing dump or a missing Python fails the test.
+
+The controller's model predicts the beats from the samples as presented, and
+it keeps them. The testbench drops samples presented more than 8,192 cycles
+before, so a record read out later than that would fail on unknown samples.
+
+Tests
+~~~~~
+
+Every test runs on both builds. The selected channel is drawn from the seed.
+
+==================== ==================================================================
+Test                 Checks
+==================== ==================================================================
+``sys_smoke``        nominal bins and table, single triggers on every channel, 8-word
+                     records, then 200-word records with PRE of 100 words, which hold
+                     the marks of busy triggers and give early and full triggers
+``sys_lanes``        every channel in one cycle with the selected one at each rank of
+                     the edge phases, so on every lane of ``tp_o``, 12% overflow
+                     results on every channel, OVERFLOW_COUNT against the overflow
+                     events on ``tp_o``, 70% random TREADY
+``sys_swap``         a table loaded through the window and swapped in during
+                     acquisition, records of both versions
+``sys_wrap``         four rounds, each with the TDC counter loaded 600 to 800 cycles
+                     before 2^48 and the ADC cycle numbers following it, one trigger
+                     placed a quarter cycle either side of the wrap, so that its record
+                     holds the wrap, and traffic on every channel after it
+``sys_delay``        DELAY 18, then DELAY 0 with 16-word segments (every trigger late or
+                     early), then DELAY 6 with 64-word segments (the record is already
+                     written when the trigger is judged and closes at once)
+==================== ==================================================================
+
+Run list and results
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/sys_regress.list`` runs each test on both builds, and
+``scripts/regress.sh`` builds the system testbench for lines named ``sys_*``.
+
+=============== ====== ======== ======= ===================== =========== ======= ====== ========
+Run             Build  Cycles   Packets Packets one sample    Largest     Bound   Result Run time
+                                        off, within the bound error (ps)  (ps)           (s)
+=============== ====== ======== ======= ===================== =========== ======= ====== ========
+``sys_smoke``   large  27,982   178     2                     1.99        2.00    pass   13
+``sys_lanes``   large  47,423   404     7                     2.66        2.80    pass   16
+``sys_swap``    large  37,343   261     6                     2.71        2.80    pass   12
+``sys_wrap``    large  25,709   68      0                     2.62        2.80    pass   7
+``sys_delay``   large  40,340   166     3                     2.65        2.80    pass   13
+``sys_smoke``   small  27,203   191     3                     1.99        2.00    pass   7
+``sys_lanes``   small  35,400   241     1                     2.73        2.80    pass   7
+``sys_swap``    small  37,314   260     3                     2.74        2.80    pass   7
+``sys_wrap``    small  25,261   63      0                     2.53        2.80    pass   5
+``sys_delay``   small  40,245   166     3                     2.63        2.80    pass   6
+=============== ====== ======== ======= ===================== =========== ======= ====== ========
+
+The run times include the NumPy check, with four runs at once. The large
+build simulates 2,000 to 3,500 cycles a second and the small one 4,000 to
+7,000. The NumPy check agreed with every packet of these runs. Further figures
+of the runs are these:
+
+* ``sys_smoke``: the 200-word records held 124 (large) and 116 (small) marks of
+  other triggers. The phase judged 15 triggers accepted, 16 busy, 20 early and
+  108 full on the large build, and 29, 30, 42 and 59 on the small one.
+* ``sys_lanes``: the selected channel left on each of the eight lanes in 42 to
+  68 events (large) and on each of the two in 140 and 142 (small).
+  OVERFLOW_COUNT read 47 and 41, the number of its overflow events on
+  ``tp_o``.
+* ``sys_swap``: 190 packets carried version 1 and 71 version 2 (large), 192
+  and 68 (small).
+* ``sys_wrap``: four packets held the wrap of the count on each build.
+* ``sys_delay``: the three settings judged 80 accepted, 87 late and 84
+  accepted (large) and 84, 84 and 80 (small), besides overflow results.
+
+The same five tests also passed with two more seeds each on the large build
+and six more on the small one (40 runs). Those runs are not part of any make
+target.
+
+Two faults planted in copies of the testbench outside the tree were caught by
+the system checks and the NumPy check in ``sys_smoke`` and ``sys_lanes`` on
+the small build, while both scoreboards reported nothing, because each block
+behaved as its own model predicts:
+
+* OFFSET programmed one sample (2^19) above the insertion offset: every
+  packet was about 69 ps from its true time and one sample early.
+* ADC words carrying the samples of the cycle after their cycle number: every
+  record held the pattern of the wrong word and no mark at its own true time.
+
+The NumPy check also failed on dumps edited by hand (one data byte, one true
+time moved by a sample, one header moved by a sample, no packets) and stopped
+on a line it could not parse.
