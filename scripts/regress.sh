@@ -70,6 +70,7 @@ verilate() {
   local dir=$1 top=$2
   shift 2
   mkdir -p "$dir"
+  rm -f "$dir/build.ok"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -O3 -j "$jobs" --output-split 2000 --output-groups 0 \
       "${cov_flags[@]}" -MAKEFLAGS "$make_flags" \
@@ -77,6 +78,7 @@ verilate() {
     echo "build $dir: FAIL (see $dir/build.log)"
     return 1
   fi
+  touch "$dir/build.ok"
 }
 
 # TESTBENCHES
@@ -151,7 +153,6 @@ done | sort -s -t $'\t' -k1,1nr | cut -f2-)
 
 # BUILDS
 declare -A builds
-pids=()
 for line in "${runs[@]}"; do
   set -- $line
   testbench "$1" "$2"
@@ -160,10 +161,13 @@ for line in "${runs[@]}"; do
   # No more builds at once than cores, each with its own parallel make, to bound the memory.
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 1; done
   verilate "$tb_dir" "${tb_args[@]}" &
-  pids+=($!)
 done
+# Each build leaves a mark when it succeeds. Waiting on the build's pid is not enough, because
+# the shell forgets a finished job's status once its pid is reused, which happens on a loaded
+# machine while the longest builds run.
+wait
 build_fail=0
-for pid in "${pids[@]}"; do wait "$pid" || build_fail=1; done
+for dir in "${!builds[@]}"; do [ -f "$dir/build.ok" ] || build_fail=1; done
 if [ $build_only -eq 1 ]; then
   [ $build_fail -eq 0 ]
   exit
