@@ -42,10 +42,11 @@ meet their targets (results below).
 Release 1.2 adds the acquisition-memory controller below, whose ID register
 reads 0x41510100 (block code "AQ", version 1.0). Every feature of its
 specification is built, its netlist passes the gate-level check, and its
-proofs, coverage and mutants meet their targets. Its layout does not: the
-detailed router ran out of this machine's memory on the large build and was
-stopped close to it on the small one, so the controller has been taken
-through global routing only (see its results and the known issues). The known-issues list
+proofs, coverage and mutants meet their targets. Like Crescent-TDC, it is laid
+out unit by unit: six of its seven units pass at 450 MHz, and the memory unit
+and the whole block, both past global routing with positive slack, have not
+been routed to the end (see its results and the known issues). A system test runs Crescent-TDC's
+trigger-position bus into the controller. The known-issues list
 holds no data corruption, hang or missing feature of any of the three
 blocks.
 
@@ -232,6 +233,7 @@ and need `FLOW_HOME` (the OpenROAD flow scripts) where they use the flow.
 | `make test-long` | the long tier in `dv/tests/regress_long.list` |
 | `make synth BUILD_SIZE=large` | synthesis for ASAP7 and timing at 450 MHz at the slow corner, before placement (`small` for the small build, `UNIT=ctdc_trig_top` for the trigger engine, `UNIT=ctdc_acq_top` for the acquisition controller) |
 | `make pnr` | layout of the seven units one by one at the small-build parameters (`UNIT=ctdc_drift` for one, `UNIT=ctdc_top` for the whole block, `UNIT=ctdc_trig_top BUILD_SIZE=large` for the whole trigger engine, `UNIT=ctdc_acq_top` for the whole acquisition controller), each ended by the report check `syn/check.py` |
+| `make pnr-acq` | layout of the acquisition controller's seven units one by one at the small-build parameters, each ended by `syn/check.py` (`ROUTE_CORES` sets the detailed router's threads of any layout) |
 | `make gate` | the synthesized small-build netlists of Crescent-TDC, the trigger engine and the acquisition controller in Icarus from an unknown state, each on one top-level test (`UNIT=` selects one) |
 
 ## Measured results
@@ -261,9 +263,9 @@ again under the new rule.
 | Size | | large build 150,406 cells, 90,665 um2, 20 SRAM and 18 register-file macros; small build 48,267 cells, 27,975 um2, 12 macros | `make synth` |
 | Gate level | known control outputs from X, one top-level test | every control output known for 5,376 cycles after reset; 76 events exactly 72 cycles after capture with the specified timestamps and stream records | `make gate`, small build |
 | Formal proofs | | 19 SymbiYosys proofs by k-induction (yices), the time order of the stream through the whole merge among them (five tasks, small build), and 2 eqy equivalence checks pass; with the trigger engine's ten and the acquisition controller's eight, 39 of 39 in 606 s | `make formal` (in `bash .ci/run`, two cores) |
-| Coverage | 90% of lines and branches, every cover point | 95.3% of lines (1,641 of 1,722), 98.6% of branches (696 of 706) of Crescent-TDC's RTL, every cover point of the three blocks (154 of 154) hit, over 229 of 229 passing runs, every exclusion with its reason in `dv/coverage_waivers.txt` | `make ci` (`make coverage`) |
+| Coverage | 90% of lines and branches, every cover point | 95.3% of lines (1,641 of 1,722), 98.6% of branches (696 of 706) of Crescent-TDC's RTL, every cover point of the three blocks (154 of 154) hit, over 239 of 239 passing runs, every exclusion with its reason in `dv/coverage_waivers.txt` | `make ci` (`make coverage`) |
 | Mutants | 30, at most two waived | 64 rows of the three blocks: 59 killed, 5 waived (M07 and M25 of Crescent-TDC by eqy, M41 of the trigger engine and M60 and M64 of the acquisition controller by miters, all in `make formal`). M60 was a known survivor in the last full run of `make mutants`. Only the controller's memory and register rows (M59, M60, M63, M64) were run again after its waiver, with 2 killed and 2 waived | `make mutants` (in `bash .ci/run`), `scripts/mutants.py run --units acq_mem,acq_regs` |
-| CI time | about 30 minutes on eight cores, under 90 minutes on two | 69.6 minutes (4,175 s) pinned to two cores (`taskset -c 0,1`) and 28.5 minutes (1,708 s) pinned to the other six of the eight cores, the two runs side by side on clean clones, each for lint, elab, 229 runs with coverage, 39 proofs and 64 mutant rows | `bash .ci/run` |
+| CI time | about 30 minutes on eight cores, under 90 minutes on two | 69.6 minutes (4,175 s) pinned to two cores (`taskset -c 0,1`) and 28.5 minutes (1,708 s) pinned to the other six of the eight cores, the two runs side by side on clean clones, each for lint, elab, 229 runs with coverage, 39 proofs and 64 mutant rows; measured before the system test added 10 runs and two testbench builds, and not measured again on an idle machine | `bash .ci/run` |
 
 Per-channel errors of the eight-channel runs, in ps:
 
@@ -370,47 +372,80 @@ The controller's figures were measured on the present tree.
 | Header | on the port 3 cycles after the close when the readout is idle | every header checked against its earliest cycle and deadline | `make test`, both builds |
 | Tests | every outcome, setting, command, both sources and the corner cases | 25 top-level tests on each build and 13 unit testbench runs, 63 of 63 runs pass | `make test` (`acq_unit.list`, `acq_regress.list`, `acq_regress_b.list`) |
 | Independent check | NumPy rebuilds the records from the dumped samples and triggers | agrees with every header and data beat of every dumped run (514 records over the 34 runs of the second list) | `make test` (`dv/scripts/ctdc_acq_check.py`) |
+| System test with Crescent-TDC | records aligned to the TDC's own timestamps | 5 tests on each build, 10 of 10 runs pass: every header equals its event on `tp_o` bit for bit, every record starts at the sample its timestamp names, and every true-trigger mark lies at PRE, or next to it only where the true time is within the accuracy bound (2.0 to 2.8 ps) of a sample boundary; overflow events rejected and counted, a table swap, the 48-bit wrap inside a record, and DELAY too short (every trigger late); NumPy agrees with every packet | `make test` (`sys_regress.list`), both builds |
 | Coverage | 90% of lines and branches, every cover point | 100% of lines (693 of 693), 99.6% of branches (236 of 237), every cover point of the controller hit | `make ci` (`make coverage`) |
 | Formal proofs | the five invariants of the specification, at reduced sizes where the full one does not close | segment ownership of writes and reads, one outcome per accepted trigger and records in accepted order (full segment range and cycle width, one or two channels), readout stream order and data under any TREADY (two channels, one lane of the word), the bank slot (four channels) and the delay line for every DELAY (one channel): 6 proofs by k-induction, 2 to 67 s each, with their checkers bound into the simulation runs | `make formal` (in `bash .ci/run`, two cores) |
 | Mutants | at least 12 rows, each killed by a named test, at most two waived, each with a proof in `formal/` | 14 rows, two from each unit: 12 killed by unit tests and `acq_smoke`, M60 and M64 waived, each proved equivalent by a SymbiYosys miter | `make mutants`, `make formal` (in `bash .ci/run`) |
 | Gate level | known control outputs from X, one top-level test | every control output known for all 644 cycles after reset; stream outputs 0 with TREADY held low through reset and the first 16 cycles after it (a TVALID flop without reset, planted in a copy of the netlist, fails this); 9 records (9 header and 72 data beats, one across the cycle wrap) bit for bit, each header exactly 3 cycles after its close, 30 beats held under TREADY low, 72 APB checks; 29 s in Icarus | `make gate UNIT=ctdc_acq_top`, small build |
 | Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +476 ps (input to register; register to register +1,047 ps), large build; +473.5 ps (register to register +1,006 ps), small build | `make synth UNIT=ctdc_acq_top` |
 | Size | | large build 37,787 cells, 40,338 um2 with 19 macros (eight fakeram7_256x256, eight fakeram7_64x256, one fakeregfile_128x64, two fakeregfile_64x64); small build 29,503 cells, 21,943 um2 with 11 macros | `make synth UNIT=ctdc_acq_top` |
-| Clock, after layout | 450 MHz, WC and BC, every net routed, no DRC | not met: the detailed router ran out of memory on the large build and was stopped at 20.8 GB, still growing, on the small one. After global routing the setup slack at WC was +118.3 ps (large build) and +257.7 ps (small build), with no negative slack | `make pnr UNIT=ctdc_acq_top` (stopped in detailed routing) |
+| Clock, after layout | 450 MHz, WC and BC, every net routed, no DRC | six of the seven units pass at both corners, the memory unit was stopped in detailed routing (table below); the whole small build passed global routing with +308.2 ps setup and +11.7 ps hold slack at WC and was stopped in its detailed router's second pass | `make pnr-acq`; `make pnr UNIT=ctdc_acq_top BUILD_SIZE=small ROUTE_CORES=2` (stopped in detailed routing) |
 
 The large build is above the plan's estimate of 15,000 to 30,000 cells. The
 delay line (input register, even-delay and bypass register and output
 multiplexers, 11,844 cells) and the readout (output FIFO of four beats, output
 register, previous word and rotator, 12,552 cells) take most of it.
 
-The controller was not laid out to the end. Its macros have their pins on one
-edge, and at 40% core utilization with the usual 2 um halo the macro placer
-packed them side by side, so buffers at their pins found no legal site and
-detailed placement failed. With 20 um channels at 30% utilization (a die of
-372 um for the large build) placement, clock tree and global routing pass,
-but the clock tree is about 850 ps deep, which at first took an output's
-whole setup budget, because output delays were then taken from the ideal
-clock. With output delays taken from the propagated clock, like input delays,
-the large build reached global routing with +118.3 ps of setup slack. Its
-detailed router then grew to 24.3 GB at 20% of its first pass on four threads
-and was killed by the kernel for lack of memory (66,494 nets). The small
-build (a die of 274 um, 42,138 nets) reached global routing with +257.7 ps,
-and its router had 20.8 GB at 30% of its first pass and still growing when we
-stopped it, with about 3 GB of other jobs beside it. The trigger engine's
-router, for comparison, grew from 6.4 GB to 17.5 GB over its first pass. The
-router's memory scales with its threads, so a run on fewer threads or on a
-machine with more memory is the next step.
+The controller's seven units are laid out one by one at the small-build
+parameters by `make pnr-acq`, from the same `syn/config.mk` and
+`syn/constraint.sdc` as Crescent-TDC's units, so a unit's ports get the same
+20% budget. The SRAM and register-file macros have all their pins on one
+edge. In the delay and memory units, and in the whole block, they are
+therefore placed in fixed columns (`syn/ctdc_acq_macros.tcl`) with that edge
+toward a channel of cells, in a die sized around the columns, and the pins go
+on the top and bottom edges. Those two units take 512 data bits from their
+ports straight into input registers or macro pins (50 ps hold), and hold
+repair there needs more buffers than the flow's default cap of 20% of a small
+unit's instances, so their cap is raised (the reason is in `syn/config.mk`).
+The delay unit's die is 122.04 x 101.52 um at 65% utilization after synthesis,
+and the memory unit's 122.04 x 174.96 um at 59%. Denser dies were not tried.
+
+| Unit | Standard cells, taps included | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Result |
+|---|---|---|---|---|
+| ctdc_acq_trig | 2,686 | +1,217 / +1,493 | +12.2 / +13.6 | pass |
+| ctdc_acq_delay (4 SRAM, 1 register file) | 11,851 | +627 / +926 | +15.1 / +0.4 | pass |
+| ctdc_acq_write | 6,688 | +519 / +929 | +10.5 / +11.3 | pass |
+| ctdc_acq_seg | 748 | +1,066 / +1,187 | +15.6 / +15.8 | pass |
+| ctdc_acq_mem (4 SRAM, 2 register files) | 10,020 after global routing | +767 at WC after global routing | +10.2 at WC after global routing | not finished: 389 router violations in the ninth pass |
+| ctdc_acq_read | 13,446 | +940 / +1,127 | +33.9 / +17.2 | pass |
+| ctdc_acq_regs | 4,213 | +632 / +1,046 | +29.3 / +14.3 | pass |
+
+The seven layouts ran side by side on two threads each, with a CI run beside
+them most of the time, and the six that passed took 9 to 113 minutes. The
+memory unit's detailed router still had 389 violations in its ninth pass
+after 1 h 30 min (peak 6.2 GB) when it was stopped. Its two earlier runs
+stopped in clock-tree hold repair at the buffer cap, first the default 20% and
+then 60%, so its cap is now 100%.
+
+The whole small build was laid out once more, with its macros in the same
+kind of columns: acquisition banks on the outer edges and delay banks back to
+back in the middle, so that each channel of cells faces one channel's
+acquisition banks on one side and its delay banks on the other. The die
+shrinks from 274 um square at 30% utilization to 224.64 x 174.96 um at 62%
+(`make pnr UNIT=ctdc_acq_top BUILD_SIZE=small ROUTE_CORES=2`). Alone on the
+machine it passed placement, clock tree and global routing, with +308.2 ps of
+setup and +11.7 ps of hold slack at WC and no routing overflow. Its detailed
+router, on two threads, ended its first pass after 1 h 07 min with 10,883
+violations and a peak of 14.8 GB, where the earlier run on four threads with
+the larger die had 20.8 GB at 30% of that pass and was still growing. The
+second pass went at the pace of the first, about an hour a pass, and was
+stopped 10% in, so the whole block has not been laid out to the end.
+
+Earlier whole-block runs on the large build failed detailed placement at 40%
+utilization with a 2 um halo (buffers at the packed macro pins found no site)
+and, at 30% with 20 um channels, reached global routing with +118.3 ps before
+the router was killed for lack of memory at 24.3 GB, 20% into its first pass on
+four threads.
 
 ## Known issues
 
 Known issues, missed targets and features not yet built are listed, each with
-its reason, in `dv/tests/known_issues.list`. There are two:
+its reason, in `dv/tests/known_issues.list`. There is one:
 
-- The acquisition controller has no finished layout. Its detailed router ran
-  out of this machine's 23 GB on the large build and was heading past it on
-  the small build, after global routing had passed with positive setup slack
-  on both (see its results above).
-- Mutant M60 of the acquisition controller (reset value of a read bank
-  select) survives its test. It is proved equivalent by a miter in `make
-  formal`, but the controller may waive one row and M64 takes that place, so
-  M60 is listed rather than waived.
+- The acquisition controller has no finished layout of its memory unit or of
+  the whole block. Six of its seven units pass at 450 MHz one by one. The
+  memory unit and the whole small build passed global routing with positive
+  slack, but the memory unit's router still had 389 violations in its ninth
+  pass, and the whole block's router takes about an hour a pass on the two
+  threads that keep it in this machine's memory and was stopped in its second
+  pass (see its results above).
