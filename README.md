@@ -406,14 +406,14 @@ and the memory unit's 122.04 x 174.96 um at 59%. Denser dies were not tried.
 | ctdc_acq_delay (4 SRAM, 1 register file) | 11,851 | +627 / +926 | +15.1 / +0.4 | pass |
 | ctdc_acq_write | 6,688 | +519 / +929 | +10.5 / +11.3 | pass |
 | ctdc_acq_seg | 748 | +1,066 / +1,187 | +15.6 / +15.8 | pass |
-| ctdc_acq_mem (4 SRAM, 2 register files) | 10,020 after global routing | +767 at WC after global routing | +10.2 at WC after global routing | not finished: 389 router violations in the ninth pass |
+| ctdc_acq_mem (4 SRAM, 2 register files) | 10,020 after global routing | +767 at WC after global routing | +10.2 at WC after global routing | not finished: 255 router violations after the tenth pass |
 | ctdc_acq_read | 13,446 | +940 / +1,127 | +33.9 / +17.2 | pass |
 | ctdc_acq_regs | 4,213 | +632 / +1,046 | +29.3 / +14.3 | pass |
 
 The seven layouts ran side by side on two threads each, with a CI run beside
 them most of the time, and the six that passed took 9 to 113 minutes. The
-memory unit's detailed router still had 389 violations in its ninth pass
-after 1 h 30 min (peak 6.2 GB) when it was stopped. Its two earlier runs
+memory unit's detailed router still had 255 violations after its tenth pass
+after about 1 h 40 min (peak 6.2 GB) when it was stopped. Its two earlier runs
 stopped in clock-tree hold repair at the buffer cap, first the default 20% and
 then 60%, so its cap is now 100%.
 
@@ -445,7 +445,7 @@ its reason, in `dv/tests/known_issues.list`. There is one:
 - The acquisition controller has no finished layout of its memory unit or of
   the whole block. Six of its seven units pass at 450 MHz one by one. The
   memory unit and the whole small build passed global routing with positive
-  slack, but the memory unit's router still had 389 violations in its ninth
+  slack, but the memory unit's router still had 255 violations after its tenth
   pass, and the whole block's router takes about an hour a pass on the two
   threads that keep it in this machine's memory and was stopped in its second
   pass (see its results above).
