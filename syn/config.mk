@@ -97,7 +97,7 @@ export GDS_ALLOW_EMPTY   = fake.*
 # columns so that the detailed router's grid stays small. The outer columns wall off the sides,
 # so the pins go on the top and bottom edges.
 ctdc_acq_die_ctdc_acq_top   = 224.64 174.96
-ctdc_acq_die_ctdc_acq_mem   = 122.04 174.96
+ctdc_acq_die_ctdc_acq_mem   = 143.64 174.96
 ctdc_acq_die_ctdc_acq_delay = 122.04 101.52
 ctdc_acq_die                = $(ctdc_acq_die_$(UNIT))
 ifneq ($(and $(filter small,$(BUILD_SIZE)),$(ctdc_acq_die)),)
