@@ -36,16 +36,17 @@ controller's macro shapes without changing the TDC's.
 
 Release 1.1 adds the digital trigger engine below, whose ID register reads
 0x54470100 (block code "TG", version 1.0). It is laid out whole at 450 MHz,
-its netlist passes the gate-level check, and its proofs, coverage and mutants
-meet their targets (results below).
+timed under the earlier rule for output delays (see its results and the known
+issues), its netlist passes the gate-level check, and its proofs, coverage and
+mutants meet their targets (results below).
 
 Release 1.2 adds the acquisition-memory controller below, whose ID register
 reads 0x41510100 (block code "AQ", version 1.0). Every feature of its
 specification is built, its netlist passes the gate-level check, and its
 proofs, coverage and mutants meet their targets. Like Crescent-TDC, it is laid
-out unit by unit: six of its seven units pass at 450 MHz, and the memory unit
-and the whole block, both past global routing with positive slack, have not
-been routed to the end (see its results and the known issues). A system test runs Crescent-TDC's
+out unit by unit, and all seven units pass at 450 MHz. The whole block, past
+global routing with positive slack, has not been routed to the end (see its
+results and the known issues). A system test runs Crescent-TDC's
 trigger-position bus into the controller. The known-issues list
 holds no data corruption, hang or missing feature of any of the three
 blocks.
@@ -244,12 +245,13 @@ figure was measured on the release's RTL, constraints and flow settings,
 except the rows for formal proofs, coverage, mutants and CI time, which come
 from `bash .ci/run` of the present tree with all three blocks (the RTL of
 Crescent-TDC differs from the release only in assertion labels and the RAM
-wrappers' new shapes), and the layouts. The layouts of the seven units and of
-the trigger engine were timed with output delays taken from the ideal clock.
-The constraints now take output delays, like input delays, from the
-propagated clock at one of the design's own flops, which leaves more setup
-time at an output, and the output hold of those layouts has not been timed
-again under the new rule.
+wrappers' new shapes), and the layouts. The layouts of Crescent-TDC's seven
+units and of the controller's units were run on the present
+`syn/constraint.sdc`, which takes output delays, like input delays, from the
+propagated clock at one of the design's own flops. The trigger engine's
+layout was timed with output delays taken from the ideal clock, and it has
+not been laid out again under the present rule, so its output hold is untimed
+(see the known issues).
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
@@ -310,17 +312,20 @@ slack at the WC and BC corners at 450 MHz.
 
 | Unit | Standard cells, taps included | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Result |
 |---|---|---|---|---|
-| ctdc_ingress | 1,383 | +909 / +1,115 | +22.3 / +16.2 | pass |
-| ctdc_hist (2 SRAM) | 6,224 | +969 / +1,381 | +15.3 / +12.5 | pass |
+| ctdc_ingress | 1,383 | +1,033 / +1,172 | +22.3 / +16.2 | pass |
+| ctdc_hist (2 SRAM) | 6,225 | +976 / +1,385 | +13.8 / +11.8 | pass |
 | ctdc_cdf | 3,352 | +852 / +1,322 | +13.5 / +12.0 | pass |
-| ctdc_lut (4 SRAM) | 19,069 | +721 / +1,067 | +35.6 / +8.1 | pass |
+| ctdc_lut (4 SRAM) | 19,079 | +731 / +1,235 | +34.9 / +5.0 | pass |
 | ctdc_drift | 16,547 | +254 / +1,047 | +19.1 / +14.7 | pass |
-| ctdc_merge (6 register files) | 13,999 | +676 / +1,225 | +31.1 / +0.5 | pass |
+| ctdc_merge (6 register files) | 13,999 | +862 / +1,319 | +31.1 / +0.5 | pass |
 | ctdc_seq | 6,984 | +640 / +1,273 | +12.3 / +11.7 | pass |
 
-Each unit took 5 to 42 minutes on three or four cores. The detailed router
-needs about 13 GB for ctdc_lut, whose SRAMs make a large core, so two such
-runs do not fit beside each other on this machine.
+The six units other than ctdc_lut ran one after another on three cores,
+beside the runs of the controller's memory unit, and took 5 to 36 minutes
+each (ingress 5, cdf 8, hist 19, seq 22, drift 26, merge 36). ctdc_lut ran on
+four cores and took 44 minutes, with a detailed router peak of 13.4 GB, so two
+such runs do not fit beside each other on this machine. Every figure above was checked
+by `syn/check.py`.
 
 Simulation runs at about 20,000 to 40,000 cycles a second for the large build
 and 70,000 to 150,000 for the small one.
@@ -337,7 +342,7 @@ The trigger engine's figures were measured on the present tree.
 | Independent check | NumPy recomputes the triggers from the dumped samples | agrees with every record of the 16 edge, pulse-width, runt and serial runs; interpolation error against the analog crossing with 8-bit codes and noise: rms 10 to 26 ps per run, peak 67 ps (one sample is 69.4 ps) | `make test` (`dv/scripts/ctdc_trig_check.py`) |
 | Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +727 ps (register to register +1,031 ps), large build; +724 ps, small build | `make synth UNIT=ctdc_trig_top` |
 | Size | | large build 53,614 cells, 7,665 um2; small build 51,531 cells, 7,295 um2; no macros | `make synth UNIT=ctdc_trig_top` |
-| Clock, after layout | 450 MHz, WC and BC | whole large build flat: every net routed (65,347), no DRC violation, setup slack +379.6 ps (WC) and +592.7 ps (BC), hold slack +12.1 ps (WC) and +8.9 ps (BC) | `make pnr UNIT=ctdc_trig_top BUILD_SIZE=large` |
+| Clock, after layout | 450 MHz, WC and BC | whole large build flat: every net routed (65,347), no DRC violation, setup slack +379.6 ps (WC) and +592.7 ps (BC), hold slack +12.1 ps (WC) and +8.9 ps (BC), with output delays taken from the ideal clock; not laid out again under the present output rule | `make pnr UNIT=ctdc_trig_top BUILD_SIZE=large` |
 | Gate level | known control outputs from X, one top-level test | every control output known for all 789 cycles after reset; 135 records (2 forced, 7 on lane 0, one wrapping at cycle 0) bit for bit and exactly 14 cycles after their input register, 69 APB checks; 80 to 88 s in Icarus | `make gate UNIT=ctdc_trig_top`, small build |
 | Formal proofs | | prefix scan, front states and crossings, accept spacing and forcing rules, input-to-record latency and increasing timestamps (yices), and the serial qualifier's clock count, compaction and history against a sequential shift (bitwuzla), all by k-induction | `make formal` |
 | Coverage | 90% of lines and branches of the trigger units, every cover point | 99.9% of lines (728 of 729), 99.0% of branches (283 of 286), every cover point hit | `make ci` (`make coverage`) |
@@ -379,7 +384,7 @@ The controller's figures were measured on the present tree.
 | Gate level | known control outputs from X, one top-level test | every control output known for all 644 cycles after reset; stream outputs 0 with TREADY held low through reset and the first 16 cycles after it (a TVALID flop without reset, planted in a copy of the netlist, fails this); 9 records (9 header and 72 data beats, one across the cycle wrap) bit for bit, each header exactly 3 cycles after its close, 30 beats held under TREADY low, 72 APB checks; 29 s in Icarus | `make gate UNIT=ctdc_acq_top`, small build |
 | Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +476 ps (input to register; register to register +1,047 ps), large build; +473.5 ps (register to register +1,006 ps), small build | `make synth UNIT=ctdc_acq_top` |
 | Size | | large build 37,787 cells, 40,338 um2 with 19 macros (eight fakeram7_256x256, eight fakeram7_64x256, one fakeregfile_128x64, two fakeregfile_64x64); small build 29,503 cells, 21,943 um2 with 11 macros | `make synth UNIT=ctdc_acq_top` |
-| Clock, after layout | 450 MHz, WC and BC, every net routed, no DRC | six of the seven units pass at both corners, the memory unit was stopped in detailed routing (table below); the whole small build passed global routing with +308.2 ps setup and +11.7 ps hold slack at WC and was stopped in its detailed router's second pass | `make pnr-acq`; `make pnr UNIT=ctdc_acq_top BUILD_SIZE=small ROUTE_CORES=2` (stopped in detailed routing) |
+| Clock, after layout | 450 MHz, WC and BC, every net routed, no DRC | all seven units pass at both corners (table below); the whole small build passed global routing with +308.2 ps setup and +11.7 ps hold slack at WC and was stopped in its detailed router's second pass | `make pnr-acq`, `make pnr UNIT=ctdc_acq_mem BUILD_SIZE=small`; `make pnr UNIT=ctdc_acq_top BUILD_SIZE=small ROUTE_CORES=2` (stopped in detailed routing) |
 
 The large build is above the plan's estimate of 15,000 to 30,000 cells. The
 delay line (input register, even-delay and bypass register and output
@@ -398,7 +403,7 @@ ports straight into input registers or macro pins (50 ps hold), and hold
 repair there needs more buffers than the flow's default cap of 20% of a small
 unit's instances, so their cap is raised (the reason is in `syn/config.mk`).
 The delay unit's die is 122.04 x 101.52 um at 65% utilization after synthesis,
-and the memory unit's 122.04 x 174.96 um at 59%. Denser dies were not tried.
+and the memory unit's 143.64 x 174.96 um at 50%. Denser dies were not tried.
 
 | Unit | Standard cells, taps included | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Result |
 |---|---|---|---|---|
@@ -406,16 +411,27 @@ and the memory unit's 122.04 x 174.96 um at 59%. Denser dies were not tried.
 | ctdc_acq_delay (4 SRAM, 1 register file) | 11,851 | +627 / +926 | +15.1 / +0.4 | pass |
 | ctdc_acq_write | 6,688 | +519 / +929 | +10.5 / +11.3 | pass |
 | ctdc_acq_seg | 748 | +1,066 / +1,187 | +15.6 / +15.8 | pass |
-| ctdc_acq_mem (4 SRAM, 2 register files) | 10,020 after global routing | +767 at WC after global routing | +10.2 at WC after global routing | not finished: 255 router violations after the tenth pass |
+| ctdc_acq_mem (4 SRAM, 2 register files) | 10,078 | +860 / +1,187 | +46.7 / +3.6 | pass |
 | ctdc_acq_read | 13,446 | +940 / +1,127 | +33.9 / +17.2 | pass |
 | ctdc_acq_regs | 4,213 | +632 / +1,046 | +29.3 / +14.3 | pass |
 
-The seven layouts ran side by side on two threads each, with a CI run beside
-them most of the time, and the six that passed took 9 to 113 minutes. The
-memory unit's detailed router still had 255 violations after its tenth pass
-after about 1 h 40 min (peak 6.2 GB) when it was stopped. Its two earlier runs
-stopped in clock-tree hold repair at the buffer cap, first the default 20% and
-then 60%, so its cap is now 100%.
+The six units other than the memory unit ran side by side on two threads
+each, with a CI run beside them most of the time, and took 9 to 113 minutes.
+The memory unit took 33 minutes on three cores beside other layouts, 25 of
+them in the detailed router, which reached no violations in its fifth pass
+with a peak of 7.7 GB.
+
+The memory unit passed on its fifth run. Its first two runs stopped in
+clock-tree hold repair at the buffer cap, first the default 20% and then 60%,
+so its cap is now 100%. The next two had a die 122.04 um wide, in which the
+header column stood 17.5 um from the right bank column. Their router did not
+reach zero violations: 255 after the tenth pass in one run, and in the other,
+on four threads beside Crescent-TDC's small units, 199 after its nineteenth
+pass (72 minutes), having swung between 83 and 544 over the last four. At its
+fifth pass, 435 of its 466 violations lay in one 10 um square, where the
+bank's address, clock and upper write-data pins face the header's edge just
+below the top port pins. The right column now stands 21.6 um further out,
+39 um from the header column.
 
 The whole small build was laid out once more, with its macros in the same
 kind of columns: acquisition banks on the outer edges and delay banks back to
@@ -440,12 +456,16 @@ four threads.
 ## Known issues
 
 Known issues, missed targets and features not yet built are listed, each with
-its reason, in `dv/tests/known_issues.list`. There is one:
+its reason, in `dv/tests/known_issues.list`. There are two:
 
-- The acquisition controller has no finished layout of its memory unit or of
-  the whole block. Six of its seven units pass at 450 MHz one by one. The
-  memory unit and the whole small build passed global routing with positive
-  slack, but the memory unit's router still had 255 violations after its tenth
-  pass, and the whole block's router takes about an hour a pass on the two
-  threads that keep it in this machine's memory and was stopped in its second
-  pass (see its results above).
+- The acquisition controller has no finished whole-block layout. It is signed
+  off unit by unit, and all seven units pass at 450 MHz. The whole small build
+  passed global routing with +308.2 ps setup and +11.7 ps hold slack at WC,
+  but its router takes about an hour a pass on the two threads that keep it
+  in this machine's memory and was stopped in its second pass (see its
+  results above). It is not laid out again on this machine.
+- The trigger engine's whole-block layout was timed with output delays taken
+  from the ideal clock and has not been laid out again under the present
+  `syn/constraint.sdc`, so its output hold at WC and BC is untimed. Its router
+  needs about 19 GB on four threads and cannot share the machine with another
+  layout.
