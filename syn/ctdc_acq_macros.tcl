@@ -52,9 +52,9 @@ switch $::env(DESIGN_NAME) {
     ctdc_place $header1 137.16 131.76 MY
   }
   ctdc_acq_mem {
-    # The right column stands 39 um clear of the header column. At 17.5 um the router could not
-    # clear the corner where the bank's address, clock and upper write-data pins met the header
-    # edge below the top port pins.
+    # The right column stands 37 um clear of the header column. At 17.6 um the router could not
+    # clear the spot where the bank's address and upper write-data pins faced the header edge
+    # below the top port pins.
     ctdc_place_banks 256x256 $mem_rows 2.16 108.00 MY R0
     ctdc_place $header0 62.64 114.48 R0
     ctdc_place $header1 62.64 144.72 R0

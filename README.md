@@ -249,9 +249,7 @@ wrappers' new shapes), and the layouts. The layouts of Crescent-TDC's seven
 units and of the controller's units were run on the present
 `syn/constraint.sdc`, which takes output delays, like input delays, from the
 propagated clock at one of the design's own flops. The trigger engine's
-layout was timed with output delays taken from the ideal clock, and it has
-not been laid out again under the present rule, so its output hold is untimed
-(see the known issues).
+layout predates that rule (see the known issues).
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
@@ -320,12 +318,12 @@ slack at the WC and BC corners at 450 MHz.
 | ctdc_merge (6 register files) | 13,999 | +862 / +1,319 | +31.1 / +0.5 | pass |
 | ctdc_seq | 6,984 | +640 / +1,273 | +12.3 / +11.7 | pass |
 
-The six units other than ctdc_lut ran one after another on three cores,
-beside the runs of the controller's memory unit, and took 5 to 36 minutes
-each (ingress 5, cdf 8, hist 19, seq 22, drift 26, merge 36). ctdc_lut ran on
-four cores and took 44 minutes, with a detailed router peak of 13.4 GB, so two
-such runs do not fit beside each other on this machine. Every figure above was checked
-by `syn/check.py`.
+The table's figures were checked by `syn/check.py`. The six units other than
+ctdc_lut ran one after another on three cores, beside the runs of the
+controller's memory unit. Ingress took 5 minutes, cdf 8, hist 19, seq 22,
+drift 26 and merge 36. ctdc_lut ran on four cores and took 44 minutes, with a
+detailed router peak of 13.4 GB, and two such runs do not fit beside each
+other on this machine.
 
 Simulation runs at about 20,000 to 40,000 cycles a second for the large build
 and 70,000 to 150,000 for the small one.
@@ -342,7 +340,7 @@ The trigger engine's figures were measured on the present tree.
 | Independent check | NumPy recomputes the triggers from the dumped samples | agrees with every record of the 16 edge, pulse-width, runt and serial runs; interpolation error against the analog crossing with 8-bit codes and noise: rms 10 to 26 ps per run, peak 67 ps (one sample is 69.4 ps) | `make test` (`dv/scripts/ctdc_trig_check.py`) |
 | Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +727 ps (register to register +1,031 ps), large build; +724 ps, small build | `make synth UNIT=ctdc_trig_top` |
 | Size | | large build 53,614 cells, 7,665 um2; small build 51,531 cells, 7,295 um2; no macros | `make synth UNIT=ctdc_trig_top` |
-| Clock, after layout | 450 MHz, WC and BC | whole large build flat: every net routed (65,347), no DRC violation, setup slack +379.6 ps (WC) and +592.7 ps (BC), hold slack +12.1 ps (WC) and +8.9 ps (BC), with output delays taken from the ideal clock; not laid out again under the present output rule | `make pnr UNIT=ctdc_trig_top BUILD_SIZE=large` |
+| Clock, after layout | 450 MHz, WC and BC | whole large build flat: every net routed (65,347), no DRC violation, setup slack +379.6 ps (WC) and +592.7 ps (BC), hold slack +12.1 ps (WC) and +8.9 ps (BC), with output delays taken from the ideal clock | `make pnr UNIT=ctdc_trig_top BUILD_SIZE=large` |
 | Gate level | known control outputs from X, one top-level test | every control output known for all 789 cycles after reset; 135 records (2 forced, 7 on lane 0, one wrapping at cycle 0) bit for bit and exactly 14 cycles after their input register, 69 APB checks; 80 to 88 s in Icarus | `make gate UNIT=ctdc_trig_top`, small build |
 | Formal proofs | | prefix scan, front states and crossings, accept spacing and forcing rules, input-to-record latency and increasing timestamps (yices), and the serial qualifier's clock count, compaction and history against a sequential shift (bitwuzla), all by k-induction | `make formal` |
 | Coverage | 90% of lines and branches of the trigger units, every cover point | 99.9% of lines (728 of 729), 99.0% of branches (283 of 286), every cover point hit | `make ci` (`make coverage`) |
@@ -424,14 +422,14 @@ with a peak of 7.7 GB.
 The memory unit passed on its fifth run. Its first two runs stopped in
 clock-tree hold repair at the buffer cap, first the default 20% and then 60%,
 so its cap is now 100%. The next two had a die 122.04 um wide, in which the
-header column stood 17.5 um from the right bank column. Their router did not
+header column stood 17.6 um from the right bank column. Their router did not
 reach zero violations: 255 after the tenth pass in one run, and in the other,
 on four threads beside Crescent-TDC's small units, 199 after its nineteenth
-pass (72 minutes), having swung between 83 and 544 over the last four. At its
-fifth pass, 435 of its 466 violations lay in one 10 um square, where the
-bank's address, clock and upper write-data pins face the header's edge just
-below the top port pins. The right column now stands 21.6 um further out,
-39 um from the header column.
+pass (72 minutes), having swung between 83 and 544 over the last four. After
+its sixth pass all 466 of its violations lay in one spot about 6 um across,
+where the bank's address and upper write-data pins face the header's edge
+just below the top port pins. The right column now stands 21.6 um further
+out, and 37 um from the header column.
 
 The whole small build was laid out once more, with its macros in the same
 kind of columns: acquisition banks on the outer edges and delay banks back to
@@ -463,9 +461,9 @@ its reason, in `dv/tests/known_issues.list`. There are two:
   passed global routing with +308.2 ps setup and +11.7 ps hold slack at WC,
   but its router takes about an hour a pass on the two threads that keep it
   in this machine's memory and was stopped in its second pass (see its
-  results above). It is not laid out again on this machine.
+  results above).
 - The trigger engine's whole-block layout was timed with output delays taken
-  from the ideal clock and has not been laid out again under the present
-  `syn/constraint.sdc`, so its output hold at WC and BC is untimed. Its router
-  needs about 19 GB on four threads and cannot share the machine with another
-  layout.
+  from the ideal clock and has not been run again under the present
+  `syn/constraint.sdc`. Its output hold at WC and BC is therefore untimed. Its
+  router needs about 19 GB on four threads and cannot share the machine with
+  another layout.
