@@ -262,10 +262,10 @@ layout predates that rule (see the known issues).
 | Clock, after layout | 450 MHz, WC and BC | every unit passes at both corners (layout table below) | `make pnr` |
 | Size | | large build 150,406 cells, 90,665 um2, 20 SRAM and 18 register-file macros; small build 48,267 cells, 27,975 um2, 12 macros | `make synth` |
 | Gate level | known control outputs from X, one top-level test | every control output known for 5,376 cycles after reset; 76 events exactly 72 cycles after capture with the specified timestamps and stream records | `make gate`, small build |
-| Formal proofs | | 19 SymbiYosys proofs by k-induction (yices), the time order of the stream through the whole merge among them (five tasks, small build), and 2 eqy equivalence checks pass; with the trigger engine's ten and the acquisition controller's eight, 39 of 39 in 606 s | `make formal` (in `bash .ci/run`, two cores) |
+| Formal proofs | | 19 SymbiYosys proofs by k-induction (yices), the time order of the stream through the whole merge among them (five tasks, small build), and 2 eqy equivalence checks pass; with the trigger engine's ten and the acquisition controller's eight, 39 of 39 in 661 s | `make formal` (in `bash .ci/run`, two cores) |
 | Coverage | 90% of lines and branches, every cover point | 95.3% of lines (1,641 of 1,722), 98.6% of branches (696 of 706) of Crescent-TDC's RTL, every cover point of the three blocks (154 of 154) hit, over 239 of 239 passing runs, every exclusion with its reason in `dv/coverage_waivers.txt` | `make ci` (`make coverage`) |
-| Mutants | 30, at most two waived | 64 rows of the three blocks: 59 killed, 5 waived (M07 and M25 of Crescent-TDC by eqy, M41 of the trigger engine and M60 and M64 of the acquisition controller by miters, all in `make formal`). M60 was a known survivor in the last full run of `make mutants`. Only the controller's memory and register rows (M59, M60, M63, M64) were run again after its waiver, with 2 killed and 2 waived | `make mutants` (in `bash .ci/run`), `scripts/mutants.py run --units acq_mem,acq_regs` |
-| CI time | about 30 minutes on eight cores, under 90 minutes on two | 69.6 minutes (4,175 s) pinned to two cores (`taskset -c 0,1`) and 28.5 minutes (1,708 s) pinned to the other six of the eight cores, the two runs side by side on clean clones, each for lint, elab, 229 runs with coverage, 39 proofs and 64 mutant rows; measured before the system test added 10 runs and two testbench builds, and not measured again on an idle machine | `bash .ci/run` |
+| Mutants | 30, at most two waived | 64 rows of the three blocks: 59 killed, 5 waived (M07 and M25 of Crescent-TDC by eqy, M41 of the trigger engine and M60 and M64 of the acquisition controller by miters, all in `make formal`) | `make mutants` (in `bash .ci/run`) |
+| CI time | about 30 minutes on eight cores, under 90 minutes on two | 75.2 minutes (4,512 s) pinned to two cores (`taskset -c 0,1`) and 32.3 minutes (1,940 s) pinned to the other six of the eight cores, the two runs side by side on clean clones with no layout running, each for lint, elab, 239 runs with coverage, 39 proofs and 64 mutant rows | `bash .ci/run` |
 
 Per-channel errors of the eight-channel runs, in ps:
 
