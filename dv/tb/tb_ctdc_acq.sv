@@ -1,31 +1,4 @@
 // Top-level testbench of the acquisition-memory controller.
-//
-// Tasks and functions a test can call:
-//   tb_reset(cycles)                     reset, returns at the edge that starts cycle 0
-//   wait_cycles(n), at_cycle(n)          wait; at_cycle returns so that a transfer is set up in n
-//   reg_write(addr, data, strb, err)     APB write, PSLVERR checked against err
-//   reg_read(addr, data, err)            APB read
-//   read_expect(what, addr, value, mask) read checked against a value typed in the test
-//   reg_access(write, addr, data, strb)  APB transfer whose answer only the model checks
-//   set_layout(k, pre, rec, count, delay, tdc, ch)
-//                                        layout registers, then CMD.CLEAR
-//   ctrl(enable, rd_enable, err)         CTRL write
-//   clear(err)                           CMD.CLEAR
-//   read_counters(), read_status()       reads that the model checks
-//   adc_start(base), adc_gap(cycle, n), adc_jump(cycle)
-//   present_cycle(adc_cycle), word_at(c) testbench cycle of a word and back
-//   next_word()                          adc cycle of a word not yet presented
-//   trig_at(sample, lag)                 engine record on a sample, lag cycles after its word
-//   tdc_at(sample, lag, ch, ver, ovf)    TDC event on a sample, lag cycles after its word
-//   tdc_other(cycle, ch)                 TDC event of another channel in a cycle
-//   use_engine                           1: trig_i from the trigger engine, 0: from u_trig
-//   engine_setup(holdoff), engine_enable(on)
-//   outcome_of(p), expect_outcome(p, outcome, what)
-//   wait_records(n, limit), drain(limit)
-//   set_ready(pct), u_axis.hold_low(n), u_axis.stall_pct / stall_max
-//   u_sb.stats_clear(), u_sb.stats_text() readout idle figures
-// Tests go in dv/tests/ctdc_acq_tests_*.svh. A file that adds tests defines its dispatch task
-// and the macro that calls it (see the dispatch at the end).
 module tb_ctdc_acq
   import ctdc_acq_ref_pkg::*;
 #(

@@ -188,7 +188,7 @@ module tb_ctdc_trig
     reg_write(AddrMaskHi, mask[63:32]);
   endtask
 
-  // Checks the answer cycle of APPLY against the specification.
+  // An accepted APPLY is answered 9 cycles after its setup phase, a refused one after 2.
   task automatic apply(bit expect_ok = 1'b1);
     longint taken;
     reg_write(AddrApply, 32'h1, '1, !expect_ok);

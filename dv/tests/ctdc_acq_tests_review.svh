@@ -28,7 +28,7 @@ function automatic longint spaced_triggers(int unsigned count, int unsigned pre,
   return p;
 endfunction
 
-// A1
+// LATE TRIGGERS AT SMALL SEGMENTS
 // Engine source at SEG_LOG2 3 and 4 with DELAY 20: the trigger engine itself, then the
 // engine-record model on every lane, then a TDC source with DELAY = lag + 5.
 task automatic review_a1_test();
@@ -77,26 +77,26 @@ task automatic review_a1_test();
           wait_judged(last);
         end
       endcase
-      acq_wait_closed("A1");
-      foreach (cycles[i]) acq_expect(cycles[i], OutAccepted, $sformatf("A1 SEG_LOG2 %0d trigger %0d", k, i));
+      acq_wait_closed($sformatf("SEG_LOG2 %0d source %0d", k, source));
+      foreach (cycles[i]) acq_expect(cycles[i], OutAccepted, $sformatf("SEG_LOG2 %0d trigger %0d", k, i));
       judged = 0;
       for (int i = 0; i < NumOut; i++) judged += u_sb.model.outcome_count[i] - base[i];
-      tb_info($sformatf("A1 SEG_LOG2 %0d source %0d PRE %0d REC %0d: %0d judged, %0d accepted, %0d closed",
+      tb_info($sformatf("SEG_LOG2 %0d source %0d PRE %0d REC %0d: %0d judged, %0d accepted, %0d closed",
                         k, source, pre, rec, judged,
                         u_sb.model.outcome_count[OutAccepted] - base[OutAccepted],
                         u_sb.model.closes - closes));
-      if (judged < 10) tb_error($sformatf("A1: %0d triggers judged", judged));
+      if (judged < 10) tb_error($sformatf("only %0d triggers judged", judged));
       if (u_sb.model.outcome_count[OutAccepted] - base[OutAccepted] != judged) begin
-        tb_error($sformatf("A1 SEG_LOG2 %0d source %0d: %0d of %0d triggers accepted", k, source,
+        tb_error($sformatf("SEG_LOG2 %0d source %0d: %0d of %0d triggers accepted", k, source,
                            u_sb.model.outcome_count[OutAccepted] - base[OutAccepted], judged));
       end
       ctrl(1'b0, 1'b1);
       drain();
       read_counters();
-      acq_expect_counter(CntEarly, 0, "A1 EARLY_COUNT");
-      acq_expect_counter(CntLate, 0, "A1 LATE_COUNT");
-      acq_expect_counter(CntTaken, judged, "A1 TAKEN_COUNT");
-      acq_expect_counter(CntRead, judged, "A1 READ_COUNT");
+      acq_expect_counter(CntEarly, 0, "EARLY_COUNT");
+      acq_expect_counter(CntLate, 0, "LATE_COUNT");
+      acq_expect_counter(CntTaken, judged, "TAKEN_COUNT");
+      acq_expect_counter(CntRead, judged, "READ_COUNT");
     end
   end
   use_engine = 1'b0;
@@ -104,7 +104,7 @@ task automatic review_a1_test();
   min_records = 60;
 endtask
 
-// A2
+// JUDGEMENT AFTER THE CYCLE'S OWN WRITE
 // SEG_LOG2 6 with a word every cycle. Each case is built on the judging word W: the trigger's
 // R0 lies d words before it, and a one-word gap F words before W leaves F at the judgement.
 // With word_kind 1 the word of the judging cycle is a gap, with 2 it is a jump.
@@ -185,7 +185,7 @@ task automatic review_a2_test();
   min_records = 8;
 endtask
 
-// A3
+// ADDRESS AND BANK FROM THE WORD'S CYCLE
 // Chains of records whose windows follow each other word for word across changes of segment,
 // broken up by odd and even gaps and jumps, read out while acquisition writes.
 task automatic review_a3_test();
@@ -233,19 +233,19 @@ task automatic review_a3_test();
         r0 = win.r1 + 1;
       end
       wait_judged(p);
-      foreach (cycles[i]) acq_expect(cycles[i], OutAccepted, $sformatf("A3 chain %0d record %0d", chain, i), 0);
-      acq_wait_closed("A3");
+      foreach (cycles[i]) acq_expect(cycles[i], OutAccepted, $sformatf("chain %0d record %0d", chain, i), 0);
+      acq_wait_closed($sformatf("chain %0d", chain));
     end
     ctrl(1'b0, 1'b1);
     drain();
-    tb_info($sformatf("A3 SEG_LOG2 %0d: %s", k, u_sb.stats_text()));
+    tb_info($sformatf("SEG_LOG2 %0d: %s", k, u_sb.stats_text()));
   end
   read_counters();
   acq_dump_check();
   min_records = 72;
 endtask
 
-// A4
+// LAYOUT WRITES WITH RECORDS QUEUED
 // ENABLE low with three records queued behind a packet held on the port, then every layout
 // register written (refused) and RD_MASK changed. The packet keeps the mask and length of its
 // header, and the queued records are read with the new mask. ENABLE then rises in cycle n with
@@ -271,13 +271,13 @@ task automatic review_a4_test();
     w = next_word() + 30;
     p = acq_trig_d(sample_of(w, $urandom % 32), 32, 1, BfmDelay);
     wait_judged(p);
-    acq_expect(p, OutAccepted, $sformatf("A4 record %0d", i), 1);
-    acq_wait_closed("A4");
+    acq_expect(p, OutAccepted, $sformatf("queued record %0d", i), 1);
+    acq_wait_closed("queued record");
   end
   ctrl(1'b0, 1'b1);
   wait_cycles(4);
-  if (!u_sb.in_pkt) tb_error("A4: no packet in flight");
-  read_expect("A4 QUEUED", AddrStatus, 32'h0004_0040, 32'h007F_0043);
+  if (!u_sb.in_pkt) tb_error("no packet in flight");
+  read_expect("QUEUED", AddrStatus, 32'h0004_0040, 32'h007F_0043);
 
   // Layout writes refused, RD_MASK taken
   reg_write(AddrRec, 32'd64, '1, 1'b1);
@@ -287,13 +287,13 @@ task automatic review_a4_test();
   reg_write(AddrDelay, 32'd40, '1, 1'b1);
   reg_write(AddrTrigSrc, 32'h101, '1, 1'b1);
   reg_write(AddrRdMask, 32'h1);
-  read_expect("A4 REC", AddrRec, 32'd128);
-  read_expect("A4 SEG_LOG2", AddrSegLog2, 32'd5);
-  read_expect("A4 PRE", AddrPre, 32'd32);
-  read_expect("A4 REC_COUNT", AddrRecCount, 32'd0);
-  read_expect("A4 DELAY", AddrDelay, 32'(BfmDelay));
-  read_expect("A4 TRIG_SRC", AddrTrigSrc, 32'd0);
-  read_expect("A4 RD_MASK", AddrRdMask, 32'h1);
+  read_expect("REC", AddrRec, 32'd128);
+  read_expect("SEG_LOG2", AddrSegLog2, 32'd5);
+  read_expect("PRE", AddrPre, 32'd32);
+  read_expect("REC_COUNT", AddrRecCount, 32'd0);
+  read_expect("DELAY", AddrDelay, 32'(BfmDelay));
+  read_expect("TRIG_SRC", AddrTrigSrc, 32'd0);
+  read_expect("RD_MASK", AddrRdMask, 32'h1);
 
   // The held packet finishes, the next goes out with mask 1, then the mask changes again
   u_axis.stall_until = -1;
@@ -301,10 +301,10 @@ task automatic review_a4_test();
   wait_records(u_sb.records + 2, 3000);
   reg_write(AddrRdMask, 32'(all_ch & 4'b1010));
   drain();
-  acq_check_lengths(first_beat, "A4");
+  acq_check_lengths(first_beat, "RD_MASK change");
   if (u_axis.rec_data.size() > first_beat) begin
     if (u_axis.rec_data[first_beat][131:128] !== all_ch || u_axis.rec_data[first_beat][145:136] !== 10'd4) begin
-      tb_error($sformatf("A4: held packet has mask %b and %0d beats per channel",
+      tb_error($sformatf("held packet has mask %b and %0d beats per channel",
                          u_axis.rec_data[first_beat][131:128], u_axis.rec_data[first_beat][145:136]));
     end
   end
@@ -321,9 +321,9 @@ task automatic review_a4_test();
   at_cycle(n);
   ctrl(1'b1, 1'b1);
   wait_judged(on_time);
-  acq_expect(early_trigger, OutFull, "A4 trigger presented before ENABLE rose");
-  acq_expect(on_time, OutAccepted, "A4 trigger presented with ENABLE", 2, 6);
-  acq_wait_closed("A4 after ENABLE");
+  acq_expect(early_trigger, OutFull, "trigger presented before ENABLE rose");
+  acq_expect(on_time, OutAccepted, "trigger presented with ENABLE", 2, 6);
+  acq_wait_closed("after ENABLE rose");
   ctrl(1'b0, 1'b1);
   drain();
   read_counters();
@@ -331,7 +331,7 @@ task automatic review_a4_test();
   min_records = 5;
 endtask
 
-// A5
+// GAPS AND JUMPS BEFORE THE JUDGEMENT
 // Gaps and jumps in the writer cycles p + 2 to p + 7 of a trigger presented in p, and after an
 // accept before the close. Words are numbered at the writer: writer cycle p + k holds the word
 // presented in p + k - 2 - DELAY.
@@ -369,16 +369,16 @@ task automatic review_a5_test();
   wait_cycles(80);
 
   // Gap: p + 2 leaves the run of p + 4 to p + 7 whole, p + 3 to p + 7 break it
-  a5_case(2, 1'b0, 0, OutAccepted, 0, "A5 gap in writer cycle p + 2");
-  for (int k = 3; k <= 7; k++) a5_case(k, 1'b0, 0, OutBroken, none, $sformatf("A5 gap in writer cycle p + %0d", k));
+  a5_case(2, 1'b0, 0, OutAccepted, 0, "gap in writer cycle p + 2");
+  for (int k = 3; k <= 7; k++) a5_case(k, 1'b0, 0, OutBroken, none, $sformatf("gap in writer cycle p + %0d", k));
 
   // Jump: at p + 3 the run from p + 4 is whole and d follows the new numbering
-  a5_case(3, 1'b1, 1, OutAccepted, 1, "A5 jump of +1 in writer cycle p + 3");
-  a5_case(3, 1'b1, -3, OutAccepted, -3, "A5 jump of -3 in writer cycle p + 3");
-  a5_case(3, 1'b1, 7, OutEarly, 7, "A5 jump of +7 in writer cycle p + 3");
+  a5_case(3, 1'b1, 1, OutAccepted, 1, "jump of +1 in writer cycle p + 3");
+  a5_case(3, 1'b1, -3, OutAccepted, -3, "jump of -3 in writer cycle p + 3");
+  a5_case(3, 1'b1, 7, OutEarly, 7, "jump of +7 in writer cycle p + 3");
   for (int k = 4; k <= 7; k++) begin
-    a5_case(k, 1'b1, (k % 2 == 0) ? 1 : -2, OutBroken, none, $sformatf("A5 jump in writer cycle p + %0d", k));
-    a5_case(k, 1'b1, (k % 2 == 0) ? 2 : -1, OutBroken, none, $sformatf("A5 jump in writer cycle p + %0d", k));
+    a5_case(k, 1'b1, (k % 2 == 0) ? 1 : -2, OutBroken, none, $sformatf("jump in writer cycle p + %0d", k));
+    a5_case(k, 1'b1, (k % 2 == 0) ? 2 : -1, OutBroken, none, $sformatf("jump in writer cycle p + %0d", k));
   end
 
   // Accepted, then a gap or a jump before R1: abandoned, and the segment takes the next record
@@ -394,15 +394,15 @@ task automatic review_a5_test();
       adc_jump(w + 1);
     end
     wait_judged(p);
-    acq_expect(p, OutAccepted, "A5 record later broken", -3);
+    acq_expect(p, OutAccepted, "record later broken", -3);
     wait_cycles(40);
-    if (u_sb.model.abandons != abandons + 1) tb_error("A5: record with a break not abandoned");
-    if (u_sb.model.closes != closes) tb_error("A5: record with a break closed");
+    if (u_sb.model.abandons != abandons + 1) tb_error("record with a break not abandoned");
+    if (u_sb.model.closes != closes) tb_error("record with a break closed");
     w = next_word() + 60;
     p = acq_trig_d(sample_of(w, $urandom % 32), 0, 1, BfmDelay);
     wait_judged(p);
-    acq_expect(p, OutAccepted, "A5 record after an abandoned one", 1);
-    acq_wait_closed("A5");
+    acq_expect(p, OutAccepted, "record after an abandoned one", 1);
+    acq_wait_closed("record after an abandoned one");
   end
   ctrl(1'b0, 1'b1);
   drain();

@@ -818,7 +818,7 @@ task automatic sys_wrap();
   sys_dump_check();
 endtask
 
-// DELAY as the specification gives it, then two settings too short for the TDC's lag: DELAY 0
+// DELAY = Lt - La + 5 (SysDelay), then two settings too short for the TDC's lag: DELAY 0
 // with 16-word segments, where every trigger finds its pre-window overwritten or not yet in a
 // fresh segment and is late or early, and a DELAY 12 cycles short with 64-word segments, where
 // the record is already written when the trigger is judged and closes at once.

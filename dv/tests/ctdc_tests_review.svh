@@ -409,7 +409,6 @@ task automatic swap_guard();
   wait_version(0, 1, 256);
 endtask
 
-// DISPATCH
 // SWAP DURING A DIVISION
 // Swaps channel 0 at a sweep of delays after the monitor counts arrive, so that some swaps land
 // while that channel's gain is being divided. The references alternate between V/2 and V/3, so a
@@ -460,6 +459,7 @@ task automatic drift_swap_div();
   end
 endtask
 
+// DISPATCH
 task automatic run_review_test(input string name, inout bit found);
   case (name)
     "drift_ramp": drift_ramp();

@@ -1,7 +1,7 @@
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
 
-// T1: A THRESHOLD CHANGED WHILE A TRIGGER IS IN FLIGHT
+// THRESHOLD CHANGED WITH A TRIGGER IN FLIGHT
 // Edge mode with T_A = 100 and a crossing from 90 to 120. APPLY with T_A = 60 is set up 0 to 8
 // cycles after the trigger's input cycle, and every second one also switches to width mode.
 // The record keeps the old threshold and mode.
@@ -27,18 +27,18 @@ task automatic review_t1_test();
     at_cycle(present_cycle(c) + 1 + k);
     apply();
     drain(30);
-    expect_record_ts($sformatf("T1, APPLY %0d cycles after the input cycle", k), c,
+    expect_record_ts($sformatf("APPLY %0d cycles after the input cycle", k), c,
                      spec_ts(c, lane, 10, 30));
     index = find_record(present_cycle(c) + 1 + LTrig);
     if (index >= 0 && u_sb.seen_log[index].rec.mode != ModeEdge) begin
-      tb_error($sformatf("T1, offset %0d: mode %0d, the trigger was taken in edge mode", k,
+      tb_error($sformatf("APPLY offset %0d: mode %0d, the trigger was taken in edge mode", k,
                          u_sb.seen_log[index].rec.mode));
     end
   end
   min_records = 9;
 endtask
 
-// T2: APPLY OR A ONE-WORD GAP WHILE THE SIGNAL IS HIGH
+// APPLY OR A GAP WHILE THE SIGNAL IS HIGH
 // Positive runt mode on a full-swing square wave, and glitch mode (width < 20) on 7,200-sample
 // pulses that fall 10 samples after the restart. Only the real runts and glitches between them
 // may trigger.
@@ -88,14 +88,14 @@ task automatic review_t2_test();
     end
     drain();
     if (u_sb.seen_log.size() - first != real_events) begin
-      tb_error($sformatf("T2 %s: %0d records, expected %0d", (phase == 0) ? "runt" : "glitch",
+      tb_error($sformatf("%s mode: %0d records, expected %0d", (phase == 0) ? "runt" : "glitch",
                          u_sb.seen_log.size() - first, real_events));
     end
   end
   min_records = 12;
 endtask
 
-// T3: AUTO WITH A LONG HOLDOFF, TIMEOUT WITH AN EDGE, FORCE BESIDE A SINGLE TRIGGER
+// AUTO TIMEOUT AND PENDING FORCE
 task automatic review_t3_test();
   tb_set_t         s;
   longint          t;
@@ -118,7 +118,7 @@ task automatic review_t3_test();
   run_until(t - 3190 * TRefFs);
   drain();
   if (u_sb.seen_log.size() != 5 || count_forced(0) != 0) begin
-    tb_error($sformatf("T3 auto: %0d records, %0d forced, expected 5 real ones",
+    tb_error($sformatf("auto with a long holdoff: %0d records, %0d forced, expected 5 real ones",
                        u_sb.seen_log.size(), count_forced(0)));
   end
 
@@ -135,7 +135,7 @@ task automatic review_t3_test();
   lane_pulse(s.primary, target, 21);
   wait_records(seen + 2, 200);
   last = u_sb.seen_log[u_sb.seen_log.size()-1];
-  if (last.rec.forced) tb_error("T3: the timeout took the word of a real edge");
+  if (last.rec.forced) tb_error("the timeout took the word of a real edge");
 
   // FORCE beside a real trigger in single mode, then ARM: nothing more
   s.arming = ArmSingle;
@@ -152,12 +152,12 @@ task automatic review_t3_test();
   command(1'b1, 1'b0);
   drain(100);
   if (u_sb.seen_log.size() != seen + 1 || u_sb.seen_log[seen].rec.forced) begin
-    tb_error("T3: the FORCE beside the single trigger fired after ARM");
+    tb_error("the FORCE beside the single trigger fired after ARM");
   end
   min_records = 8;
 endtask
 
-// T4: FULL-SWING EDGES THROUGH B AND A ON ONE SAMPLE
+// B AND A CROSSED ON ONE SAMPLE
 // Runt mode, either polarity. Steps between 10 and 240 at lane 0 and lane 31 in both directions
 // are no runts. Real runts of both polarities are placed between them and must all trigger.
 task automatic review_t4_test();
@@ -207,13 +207,13 @@ task automatic review_t4_test();
     if (u_sb.seen_log[i].rec.negative) negative_seen++;
   end
   if (u_sb.seen_log.size() - first != runts || negative_seen != negatives) begin
-    tb_error($sformatf("T4: %0d records (%0d negative), expected %0d runts (%0d negative)",
+    tb_error($sformatf("%0d records (%0d negative), expected %0d runts (%0d negative)",
                        u_sb.seen_log.size() - first, negative_seen, runts, negatives));
   end
   min_records = 16;
 endtask
 
-// T5: FORCE AFTER A GAP AND THE LANE 0 BOUNDARY
+// FORCE RIGHT AFTER A GAP AND THE LANE 0 BORROW
 task automatic review_t5_test();
   tb_set_t         s;
   longint unsigned c;
