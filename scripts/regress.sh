@@ -1,28 +1,22 @@
 #!/usr/bin/env bash
-# Builds the testbenches and runs every line of the given run lists.
-# Usage: scripts/regress.sh [--coverage|--instrumented] [--build-only] OUT LIST...
-# A run list line is: <test> <large|small> <seed> [plusargs...]
-# Tests named unit_<name> run that unit's own testbench, trig_<name> the trigger engine's,
-# acq_<name> the acquisition-memory controller's and sys_<name> the system testbench of
-# Crescent-TDC feeding the controller.
-# With --coverage the testbenches are built with line and user cover points, the data of the
-# passing runs is merged and the run fails unless the coverage targets are met. --instrumented
-# builds and runs the same testbenches without merging or checking, so that a mutant shares the
-# compiled objects of the coverage run.
 set -uo pipefail
+usage="usage: scripts/regress.sh [--coverage|--instrumented] [--build-only] OUT LIST..."
 coverage=0
 check=0
 build_only=0
+# A mutant row builds with --instrumented, like --coverage but without the merge and the check,
+# so that it reuses the compiled objects of the coverage run.
 while [[ ${1:-} == --* ]]; do
   case $1 in
     --coverage) coverage=1 check=1 ;;
     --instrumented) coverage=1 ;;
     --build-only) build_only=1 ;;
-    *) echo "unknown option $1"; exit 1 ;;
+    *) echo "unknown option $1"; echo "$usage"; exit 1 ;;
   esac
   shift
 done
-out=${1:?usage: scripts/regress.sh [--coverage|--instrumented] [--build-only] OUT LIST...}
+[ $# -ge 2 ] || { echo "$usage"; exit 1; }
+out=$1
 shift
 lists=("$@")
 jobs=${JOBS:-$(nproc)}
