@@ -1,13 +1,13 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written, by reviewers who had only
-the requirements and the plan. They worked concrete cases through it and
-reported each fault with the case that shows it. A second review of the plan
-added six more cases. The table keeps every finding, the fix now in the
-design, the modules that hold it, and the tests that cover it. Test names are
-those of the run lists in ``dv/tests``. ``unit_hist`` runs the histogram's own
-testbench, and "formal" names a SymbiYosys proof of ``make formal``.
+Crescent-TDC microarchitecture was worked through with concrete cases before
+any RTL was written, and each fault was recorded with the case that shows it.
+A second review added six more cases. The table keeps every finding, the fix
+now in the design, the modules that hold it, and the tests that cover it. Test
+names are those of the run lists in ``dv/tests``. ``unit_hist`` runs the
+histogram's own testbench, and "formal" names a SymbiYosys proof of ``make
+formal``.
 
 First review
 ------------
@@ -112,9 +112,8 @@ First review
      - medium
      - The testbench's calibration source reaches one hit per cycle, as the
        macro contract allows. The runs of ``make test`` calibrate one channel per
-       engine, and the full runs are in ``make test-long``. The known-issues
-       list says that the long runs have not been repeated on the current
-       tree.
+       engine, and the full runs are in ``make test-long``. The long-tier
+       figures under Measured results were measured on the release's RTL.
      - testbench
      - ``cal_accuracy``, ``make test-long``
 
@@ -191,10 +190,11 @@ Second review
 Register-file FIFO and loaded-table check
 -----------------------------------------
 
-Two later changes were reviewed from the requirements and the changed sections
-of the specification before their RTL was written: the stream FIFO moved into
-register-file banks with a registered read (F cases), and the check of a table
-loaded through the LUT window (C cases).
+Two later changes were worked through with concrete cases against the changed
+sections of Crescent-TDC interface (Stream log, Check of a loaded table)
+before their RTL was written. The stream FIFO moved into register-file banks
+with a registered read (F cases), and a table loaded through the LUT window
+gained a check (C cases).
 
 .. list-table::
    :header-rows: 1
@@ -275,7 +275,8 @@ Release audit
 -------------
 
 Before the release the documents were read against the RTL, and two faults of
-the RTL were found. Each has a top-level test written from the specification.
+the RTL were found (RA cases). Each has a top-level test written from the
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -287,7 +288,7 @@ the RTL were found. Each has a top-level test written from the specification.
      - Fix
      - Module
      - Covered by
-   * - A1
+   * - RA1
      - A collection aborted by the watchdog left the drift context of its
        channel open, so the shadow reference stayed unfinished. A table then
        loaded through the window without an EDGE_VREF write passed its check
@@ -299,7 +300,7 @@ the RTL were found. Each has a top-level test written from the specification.
        SHADOW_VALID.
      - ``ctdc_drift_acc``
      - ``load_after_abort``
-   * - A2
+   * - RA2
      - The register block started an access only from a setup phase. A master
        whose setup phase fell while the block was in reset waited in its
        access phase for ever.
@@ -312,12 +313,11 @@ the RTL were found. Each has a top-level test written from the specification.
 Digital trigger engine
 ----------------------
 
-The trigger engine's plan was reviewed before its RTL by a reviewer who had
-only the requirements and the plan, looking for faults in ordinary operation,
-at limits, in errors and mode changes, and against the budgets. The loops,
-the adds per stage and the storage were found buildable at 450 MHz. Each
-finding below has a test of its own in ``dv/tests/trig_regress.list``, run in
-both builds.
+Digital trigger engine microarchitecture was worked through with concrete
+cases before the engine's RTL was written, in ordinary operation, at limits,
+in errors and across mode changes. The synthesized engine meets 450 MHz at
+the slow corner (``make synth UNIT=ctdc_trig_top``). Each finding below has
+a test of its own in ``dv/tests/trig_regress.list``, run in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -381,9 +381,9 @@ both builds.
    * - T5
      - FORCE right after a gap: with i = 0 and phase 0 the timestamp formula
        points at lane 31 of a word that does not exist, so every forced
-       timestamp is one sample early. The plan's case of n = d at lane 31
-       carrying into the next cycle cannot happen, and the real boundary is
-       lane 0, which borrows from the cycle.
+       timestamp is one sample early. The microarchitecture had n = d at
+       lane 31 carry into the next cycle, which cannot happen, and the real
+       boundary is lane 0, which borrows from the cycle.
      - medium
      - A forced timestamp is exactly adc_cycle x 2^24. The fraction is formed
        as i x 2^19 - (2^19 - phase), with the borrow at lane 0.
@@ -393,11 +393,11 @@ both builds.
 Acquisition-memory controller
 -----------------------------
 
-The controller's plan was reviewed before its RTL by a reviewer who had only
-the requirements and the plan, with the other two plans for the facts of the
-inputs. The reviewer worked cases through ordinary operation, limits, errors
-and mode changes, and checked the budgets. Each finding below has a test of
-its own, run in both builds.
+Acquisition-memory controller microarchitecture was worked through with
+concrete cases before the controller's RTL was written, in ordinary
+operation, at limits, in errors and across mode changes, with Crescent-TDC
+microarchitecture and Digital trigger engine microarchitecture for the facts
+of its inputs. Each finding below has a test of its own, run in both builds.
 
 .. list-table::
    :header-rows: 1

@@ -69,9 +69,9 @@ marker is offered, and the epoch start stays put between rebases. The merge
 order proof (``ctdc_merge_order``) cuts ``tp_q``, ``group_size_q``, ``base_q``
 and ``offset_q`` and assumes these facts of the free values, so the sort, the
 pad and the time base arithmetic drop out of it. What is left is slow as one
-induction query with yices. On the loaded machine it took about 6 minutes at
-depth 1 and did not finish in 4 minutes at depth 3, so the proof is split by
-property into five tasks:
+induction query with yices. In one-off runs outside the make targets, on the
+loaded machine, it took about 6 minutes at depth 1 and did not finish in 4
+minutes at depth 3, so the proof is split by property into five tasks:
 
 * With ``CTDC_CHECK_HELD`` defined, ``CTDC_CHECK`` also assumes each check as
   it held one cycle earlier (``Held_M``), and each task removes the assertions
@@ -254,7 +254,7 @@ only end a trace in the cycle after a check failed.
 ================ =============================================================== ==============================================================
 Proof            Assumption                                                      Reason
 ================ =============================================================== ==============================================================
-all but product  Reset is low in the first cycle and high after it               Reset under traffic is covered by simulation
+all but product  Reset is low in the first cycle and high after it               Reset under traffic is tested by ``reset`` and ``reset_ports``
 ctdc_hist        ``start_i`` only while ``idle_o``                               Scheduler contract, asserted as ``StartWhenIdle_A``
 ctdc_hist        ``m_i`` from 16 to 22 at start                                  Register range, asserted as ``StartMInRange_A``
 ctdc_cdf         Bins in order from 0, ``last`` on bin 2,047                     Histogram scan order, asserted as ``BinsInOrder_A``, ``LastIsTop_A``
@@ -342,8 +342,10 @@ Not covered by proofs:
   scan wrote until the swap. Simulation compares engine tables and edges with
   the reference model.
 * That the shadow RAM and edges keep a checked table unchanged until it is
-  swapped in. The sequencer's refusals and the clearing of SHADOW_VALID on a
-  window write are covered by the load and register tests.
+  swapped in. In simulation ``load_meet`` checks that window accesses to the
+  shadow bank of a checking channel, SHADOW_LOADED and SWAP are refused and
+  that the bank reads back as loaded after the check, and ``swap_guard`` and
+  ``regs`` check that a write through the window clears SHADOW_VALID.
 * That the 27-bit extrapolation product never wraps, which follows from its
   11-bit and 16-bit operands.
 * Calibration routing, the cycle counter, the drift gain arithmetic, the
@@ -416,17 +418,18 @@ partitions, and two problems stopped it:
   ``sat`` result for these rows.
 * With the ``sby`` strategy alone, the ring's done flag is a cut point at the
   black boxes' inputs, so the partition of the edge register sees it as a free
-  input and fails. Every partition also took 2 to 4 s.
+  input and fails. In these trials, which were run outside the make targets,
+  every partition also took 2 to 4 s.
 
 Both miters build the mutant copy from the mutant table at run time, as the
 M41 proof does, start in reset and let reset come again at any later step.
 
-=== ========================== ========================================= ===== ======== =====
-Row File                       Mutant                                    Depth Engine   Time
-=== ========================== ========================================= ===== ======== =====
-M64 ``ctdc_acq_m64.sby``       reset value of ``done_q`` 1               2     yices    3 s
-M60 ``ctdc_acq_m60.sby``       reset value of ``rd_bank_q`` 1            2     bitwuzla 26 s
-=== ========================== ========================================= ===== ======== =====
+=== ========================== ========================================= ===== ========
+Row File                       Mutant                                    Depth Engine
+=== ========================== ========================================= ===== ========
+M64 ``ctdc_acq_m64.sby``       reset value of ``done_q`` 1               2     yices
+M60 ``ctdc_acq_m60.sby``       reset value of ``rd_bank_q`` 1            2     bitwuzla
+=== ========================== ========================================= ===== ========
 
 * M64. ``ctdc_acq_seg`` is instantiated once, and the status block and its
   copy take the ring's done and full flags as in ``ctdc_acq_top``, with every
@@ -445,10 +448,10 @@ M60 ``ctdc_acq_m60.sby``       reset value of ``rd_bank_q`` 1            2     b
   readout and the grant and header read of the memory must agree. The
   induction support is that every readout register agrees, that ``rd_ch_q``
   agrees and stays below NumCh (a bank outside the build reads X), and that
-  ``rd_bank_q`` agrees whenever the RAM stage holds a granted read. yices did
-  not finish the induction step in 5 minutes, so this proof uses bitwuzla. An
-  added assertion that the memory units' own read data agree fails in the
-  base case.
+  ``rd_bank_q`` agrees whenever the RAM stage holds a granted read. In a trial
+  outside the make targets, yices had not finished the induction step after 5
+  minutes, so this proof uses bitwuzla. An added assertion that the memory
+  units' own read data agree fails in the base case.
 
 Both miters back the controller's two waivers, M60 and M64. The mutant runner
 refuses a waiver of the controller that names no proof file in ``formal/``.
@@ -497,67 +500,65 @@ and M41 proofs, run by ``scripts/formal.sh`` like the proofs
 above. The harnesses read ``rtl/ctdc_trig_pkg.sv`` for widths, stage numbers
 and the reset values of the register map, and nothing else of the design.
 
-============================== ============================================================ ===== ====================== =====
-Proof                          Properties                                                   Depth Size                   Time
-============================== ============================================================ ===== ====================== =====
-``ctdc_trig_prefix``           every output lane equals the lane-by-lane loop, for every    1     32 lanes, 1-bit value  2 s
+============================== ============================================================ ===== ======================
+Proof                          Properties                                                   Depth Size
+============================== ============================================================ ===== ======================
+``ctdc_trig_prefix``           every output lane equals the lane-by-lane loop, for every    1     32 lanes, 1-bit value
                                decision, value and carry
-``ctdc_trig_front``            states, rises and falls of levels A, B and C equal the       2     32 lanes, NumCh = 2    19 s
+``ctdc_trig_front``            states, rises and falls of levels A, B and C equal the       2     32 lanes, NumCh = 2
                                sequential hysteresis comparator, for every word, level
                                setting and carried state, with the restart rule
-\                              the source word is the one the active set selects            2     32 lanes, NumCh = 2    19 s
-``ctdc_trig_accept``           two triggers at least max(HOLDOFF, 64) samples apart,        3     full widths            6 s
+\                              the source word is the one the active set selects            2     32 lanes, NumCh = 2
+``ctdc_trig_accept``           two triggers at least max(HOLDOFF, 64) samples apart,        3     full widths
                                counted as 32 x words + lane difference, unless a marked
                                word or ENABLE low came between
-\                              a real winner sits on the earliest unblocked flag of the     3     full widths            6 s
+\                              a real winner sits on the earliest unblocked flag of the     3     full widths
                                mode in its word
-\                              a forced winner sits on lane 0 of a valid word that no       3     full widths            6 s
+\                              a forced winner sits on lane 0 of a valid word that no       3     full widths
                                lane of which is blocked and that has no flag
-\                              no second single-mode trigger without ARM, ENABLE rising or  3     full widths            6 s
+\                              no second single-mode trigger without ARM, ENABLE rising or  3     full widths
                                an APPLY that arms
-``ctdc_trig_latency``          a winner only for a valid word, carrying the cycle of that   3     NumCh = 2, free        6 s
+``ctdc_trig_latency``          a winner only for a valid word, carrying the cycle of that   3     NumCh = 2, free
                                word's input cycle, 6 cycles later                                 qualifier flags
-\                              exactly one record per winner, 8 cycles after it, and no     3     NumCh = 2              6 s
+\                              exactly one record per winner, 8 cycles after it, and no     3     NumCh = 2
                                record without one
-\                              the record holds the word of input cycle w in cycle w + 14,  3     NumCh = 2              6 s
+\                              the record holds the word of input cycle w in cycle w + 14,  3     NumCh = 2
                                with the winner's seq, mode and forced flag, a forced ts of
                                cycle x 2^24 and a real ts whose cycle part is the word's
                                cycle or one less
-``ctdc_trig_serial_count``     the unit's clock flags follow the front and the settings,    1     32 lanes, 64-bit       31 s
+``ctdc_trig_serial_count``     the unit's clock flags follow the front and the settings,    1     32 lanes, 64-bit
                                and its prefix counts equal a count that adds one lane at a        pattern
                                time, with at most 16 crossings a word
-``ctdc_trig_serial_compact``   the slot register holds the clock crossings in lane order    1     32 lanes               21 s
+``ctdc_trig_serial_compact``   the slot register holds the clock crossings in lane order    1     32 lanes
                                (bits, lanes and count), with the prefix count cut and
                                assumed
-``ctdc_trig_serial_history``   with free slots (at most 16), the history, bit count, slot   1     64-bit pattern         9 s
+``ctdc_trig_serial_history``   with free slots (at most 16), the history, bit count, slot   1     64-bit pattern
                                matches and lane flags equal a sequential 64-bit shift
-``ctdc_trig_m41_front``        the first valid word after reset is a restart, and invalid   1     NumCh = 2              2 s
+``ctdc_trig_m41_front``        the first valid word after reset is a restart, and invalid   1     NumCh = 2
                                words carry no crossing
-``ctdc_trig_m41_miter``        ``ctdc_trig_width`` and its M41 copy give the same outputs   1     full widths            15 s
+``ctdc_trig_m41_miter``        ``ctdc_trig_width`` and its M41 copy give the same outputs   1     full widths
                                under the two front facts
-``ctdc_trig_ts``               a winner's sample interval lies above the one before it,     3     full widths            168 s
+``ctdc_trig_ts``               a winner's sample interval lies above the one before it,     3     full widths
                                unless a marked word was judged between them
-\                              a real record's ts lies in [c x 2^24 + (i - 1) x 2^19,       3     full widths            168 s
+\                              a real record's ts lies in [c x 2^24 + (i - 1) x 2^19,       3     full widths
                                c x 2^24 + i x 2^19] of its winner, a forced one is
                                c x 2^24
-\                              a record's ts is greater than the previous record's,         3     full widths            168 s
+\                              a record's ts is greater than the previous record's,         3     full widths
                                unless a marked word was judged between their winners
-============================== ============================================================ ===== ====================== =====
+============================== ============================================================ ===== ======================
 
-Times are those of the full ``scripts/formal.sh`` run given below, except the
-serial and M41 proofs, which were timed in a run of their two files alone
-under a load average of about 17. Each serial proof was also run against
-planted faults in copies of the unit (a wrong start lane in the scatter, a
-prefix count off by one at lane 29, a history window off by one, a wrong lane
-in the lane map, the clock slopes swapped, and mutants M43 and M44), and each
-fault failed the proof that covers it.
+Each serial proof was also run outside the make targets against planted
+faults in copies of the unit (a wrong start lane in the scatter, a prefix
+count off by one at lane 29, a history window off by one, a wrong lane in the
+lane map, the clock slopes swapped, and mutants M43 and M44), and each fault
+failed the proof that covers it.
 
-The serial proof is split in three at the unit's own registers. Proved in one
-piece, the compaction had not finished after 4.5 minutes with bitwuzla, and
-the history took 85 s with yices against 9 s with bitwuzla. The checks of all
-three parts also run in simulation from ``formal/ctdc_trig_serial_checks.sv``,
-which is bound into ``ctdc_trig_serial`` in the serial unit testbench and the
-engine testbench.
+The serial proof is split in three at the unit's own registers. In one-off
+runs outside the make targets, the compaction proved in one piece had not
+finished after 4.5 minutes with bitwuzla, and the history part was much
+faster with bitwuzla than with yices. The checks of all three parts also run
+in simulation from ``formal/ctdc_trig_serial_checks.sv``, which is bound into
+``ctdc_trig_serial`` in the serial unit testbench and the engine testbench.
 
 The front proof works on the input register. It keeps its own copy of the
 input register, the restart rule and the settings copy, and checks that the
@@ -566,9 +567,9 @@ at or above T, clear below T - H) to the unit's selected words and levels, so
 the two compare the same signals. The decisions are registered and the
 sequential loop runs over them one cycle later, carrying its own lane 31 from
 word to word, and its result is compared with ``front_o`` in cycle 2. With
-decisions formed from its own selection, the same proof took 270 s, almost all
-of it in the comparators. The prefix proof covers the scan by itself at the
-full 32 lanes.
+decisions formed from its own selection, the same proof took 270 s in a
+one-off run outside the make targets, almost all of it in the comparators.
+The prefix proof covers the scan by itself at the full 32 lanes.
 
 The accept proof watches the winner output. It delays the front's flags, marks
 and valid bits by its own three stages, keeps its own copy of the mode, slope,
@@ -605,7 +606,8 @@ Assumptions
 ========================== ================================================================ ==================================================
 Proof                      Assumption                                                       Reason
 ========================== ================================================================ ==================================================
-all but prefix             Reset is low in the first cycle and high after it                Reset under traffic is left to simulation
+all but prefix             Reset is low in the first cycle and high after it                Reset under traffic is tested by
+                                                                                            ``trig_reset_traffic``
 front                      A marked set has H <= T on every level and both sources below    APPLY refuses other sets
                            NumCh
 accept, latency            Marks are restarts, at least 9 words apart                       APPLY is answered only after its mark is judged,
@@ -684,8 +686,9 @@ Results
 ~~~~~~~
 
 We ran ``scripts/formal.sh`` once with the trigger engine proofs in place,
-on the shared machine under a load average of about 8. All 19 proofs and both
-equivalence checks passed in 354 s. The trigger engine lines were:
+outside the make targets, on the shared machine under a load average of
+about 8. Every proof and both equivalence checks passed, and the trigger
+engine lines were:
 
 ========================= ====== =====
 Proof                     Status Time
@@ -697,10 +700,10 @@ Proof                     Status Time
 ``ctdc_trig_ts``          PASS   168 s
 ========================= ====== =====
 
-The timestamp proof is the slow one. It took 225 s while two other proofs ran
-beside it and 113 s in a CI run on six cores, but it did not finish in 600 s in
-a CI run pinned to two cores, where the simulation runs share the cores with
-the proofs. The time limit of ``scripts/formal.sh`` is therefore 1,200 s.
+The timestamp proof is the slow one. In ``make formal`` inside
+``bash .ci/run`` it took 113 s on six cores, but it did not finish in 600 s
+pinned to two cores, where the simulation runs share the cores with the
+proofs. The time limit of ``scripts/formal.sh`` is therefore 1,200 s.
 
 Each proof was also run once against a planted fault in a copy of its unit,
 outside the flow, and none of them passed. Lanes below ``remain`` blocked one
@@ -743,32 +746,32 @@ cycle before. The checker therefore compares its address with the ring state
 of that cycle, so a write needs the segment to have been filling when its word
 was at the writer's input.
 
-=================== =============================================================== ===== =================================== ======== =====
-Proof               Properties                                                      Depth Size                                Engine   Time
-=================== =============================================================== ===== =================================== ======== =====
-``ctdc_acq_own``    a memory write lands in the segment that was filling, which is  2     SEG_LOG2 3 to 9 (1 to 64            yices    3 s
+=================== =============================================================== ===== =================================== ========
+Proof               Properties                                                      Depth Size                                Engine
+=================== =============================================================== ===== =================================== ========
+``ctdc_acq_own``    a memory write lands in the segment that was filling, which is  2     SEG_LOG2 3 to 9 (1 to 64            yices
                     the one after the complete and reading segments                       segments), 48-bit cycles, NumCh = 2
-\                   no memory write in the segment being read                       2     as above                            yices    3 s
-\                   a word request lies in the segment being read, while it is      2     as above                            yices    3 s
+\                   no memory write in the segment being read                       2     as above                            yices
+\                   a word request lies in the segment being read, while it is      2     as above                            yices
                     reading, and that segment is not filling
-\                   the header read is of the queued segment at the read index      2     as above                            yices    3 s
-``ctdc_acq_record`` accepted less closed, abandoned and aborted records is 0 or 1   3     SEG_LOG2 3 to 9, 48-bit cycles,     bitwuzla 6 s
+\                   the header read is of the queued segment at the read index      2     as above                            yices
+``ctdc_acq_record`` accepted less closed, abandoned and aborted records is 0 or 1   3     SEG_LOG2 3 to 9, 48-bit cycles,     bitwuzla
                     and equals the record flag                                            NumCh = 1
-\                   a set record is resolved within 2 x SEG_WORDS - 1 cycles        3     as above                            bitwuzla 6 s
-\                   the header sequence number of a close counts the closes since   3     as above                            bitwuzla 6 s
+\                   a set record is resolved within 2 x SEG_WORDS - 1 cycles        3     as above                            bitwuzla
+\                   the header sequence number of a close counts the closes since   3     as above                            bitwuzla
                     reset or CLEAR
-\                   a close queues the filling segment and writes its header there  3     as above                            bitwuzla 6 s
-\                   a close never lands in a complete or reading segment            3     as above                            bitwuzla 6 s
-\                   a packet starts on the segment queued first, the one whose      3     as above                            bitwuzla 6 s
+\                   a close queues the filling segment and writes its header there  3     as above                            bitwuzla
+\                   a close never lands in a complete or reading segment            3     as above                            bitwuzla
+\                   a packet starts on the segment queued first, the one whose      3     as above                            bitwuzla
                     close number equals the packets started since reset or CLEAR
-\                   a free ends the packet of the segment being read                3     as above                            bitwuzla 6 s
-=================== =============================================================== ===== =================================== ======== =====
+\                   a free ends the packet of the segment being read                3     as above                            bitwuzla
+=================== =============================================================== ===== =================================== ========
 
 Nothing is reduced beyond the channel count. NumCh only sets the width of
 the words and the channels the readout walks, and two channels give the
-readout a block change. The times are for each proof alone on one core of
-the shared machine under a load average of about 8. The record proof passes
-with yices too, in 26 s.
+readout a block change. The record proof also passes with yices, which was
+slower in a one-off run outside the make targets. The times of the
+controller's proofs in ``make formal`` are listed at the end of this note.
 
 Assumptions
 ~~~~~~~~~~~
@@ -776,7 +779,8 @@ Assumptions
 ============== ====================================================================== ==================================================
 Proof          Assumption                                                             Reason
 ============== ====================================================================== ==================================================
-both           Reset is low in the first cycle and high after it                      Reset under traffic is covered by simulation
+both           Reset is low in the first cycle and high after it                      Reset under traffic is tested by ``acq_reset``
+                                                                                      and ``acq_corner_reset``
 both           Layout settings change only while ENABLE is clear and no segment is    Layout rule of the registers, asserted as
                complete or reading, and not in the cycle after a start or CLEAR       ``LayoutOnlyWhenOpen_A``
 both           ENABLE rises exactly in the cycle after a start pulse, and a start     ENABLE check, asserted as ``StartEnables_A``,
@@ -900,40 +904,40 @@ with ``CTDC_CHECK``, so the proof and the simulation check one text. In a
 proof the checker follows one item picked by a free input that is held for
 the trace, and in simulation it follows every item.
 
-========================== ============================================================ ===== ========================= ======== =====
-Proof                      Properties                                                   Depth Size                      Engine   Time
-========================== ============================================================ ===== ========================= ======== =====
-``ctdc_acq_stream_order``  every grant is the next word of the packet (channels of the  1     NumCh = 2, full REC and   bitwuzla 71 s
+========================== ============================================================ ===== ========================= ========
+Proof                      Properties                                                   Depth Size                      Engine
+========================== ============================================================ ===== ========================= ========
+``ctdc_acq_stream_order``  every grant is the next word of the packet (channels of the  1     NumCh = 2, full REC and   bitwuzla
                            mask in ascending order, words 0 to N - 1 from the start           SEG_LOG2
                            slot around the segment), and nothing is granted outside a
                            packet or after its last word
-\                          the header beat first, with the header, the mask taken in    1     as above                  bitwuzla 71 s
+\                          the header beat first, with the header, the mask taken in    1     as above                  bitwuzla
                            the header cycle and REC/32, then REC/32 beats of each
                            channel of the mask with its TUSER, TLAST on the last beat
                            only (on the header with an empty mask), no beat outside a
                            packet
-\                          ``read_free_o`` exactly on the acceptance of the last beat,  1     as above                  bitwuzla 71 s
+\                          ``read_free_o`` exactly on the acceptance of the last beat,  1     as above                  bitwuzla
                            and no start while a packet is in flight
-``ctdc_acq_stream_data``   every lane of a granted word lands in its lane of the beat   1     NumCh = 2, one lane       bitwuzla 73 s
+``ctdc_acq_stream_data``   every lane of a granted word lands in its lane of the beat   1     NumCh = 2, one lane       bitwuzla
                            that holds it, in the accepted beat at its place in the            picked freely
                            packet
-``ctdc_acq_slot``          every write reaches the bank of its address parity in every  2     NumCh = 4, full memory    yices    23 s
+``ctdc_acq_slot``          every write reaches the bank of its address parity in every  2     NumCh = 4, full memory    yices
                            channel in its own cycle with its address, and no other
                            bank is written
-\                          a read is granted exactly when it is requested and its bank  2     as above                  yices    23 s
+\                          a read is granted exactly when it is requested and its bank  2     as above                  yices
                            is not written in that cycle
-\                          a granted read returns in the next cycle the word last       2     as above                  yices    23 s
+\                          a granted read returns in the next cycle the word last       2     as above                  yices
                            written at its channel and address
-``ctdc_acq_delay``         every word leaves DelayBase + DELAY cycles after it was      4     NumCh = 1, DELAY 0 to 127 yices    8 s
+``ctdc_acq_delay``         every word leaves DelayBase + DELAY cycles after it was      4     NumCh = 1, DELAY 0 to 127 yices
                            presented, with its valid, contiguity flag, cycle and word
-\                          no word presented before the reset or before the last load   4     as above                  yices    8 s
+\                          no word presented before the reset or before the last load   4     as above                  yices
                            leaves the line
-========================== ============================================================ ===== ========================= ======== =====
+========================== ============================================================ ===== ========================= ========
 
-Times are those of one run of the four proofs in a row on two cores, with
-base case and induction in parallel. The delay line proof took 386 s at
-NumCh = 4, so it runs with one channel. The banks of every channel are copies
-of one generate block.
+In a one-off run outside the make targets, the delay line proof took 386 s
+at NumCh = 4, so it runs with one channel. The banks of every channel are
+copies of one generate block. The times of these proofs in ``make formal``
+are listed under Results below.
 
 Stream
 ~~~~~~
@@ -947,8 +951,8 @@ lanes, so the checker compares the picked word with the one or two beats that
 hold it when they are accepted. A lost, repeated or reordered beat puts the
 wrong word in the beat at that place, so the free pick finds it. In the proof
 the comparison is cut to one lane, picked by ``pick_lane_i`` and held, because
-the whole 256-bit rotation did not finish in 4 minutes with either solver. In
-simulation every lane is compared.
+the whole 256-bit rotation did not finish in 4 minutes with either solver in
+one-off runs outside the make targets. In simulation every lane is compared.
 
 The proof is split in two tasks. The ``order`` task removes the tracked word
 and its support. The ``data`` task proves the tracked word and its support
@@ -957,8 +961,8 @@ harness and the checker as given, which the ``order`` task proves without
 them. The induction support gives shadow tags to the RAM stage, the previous
 word and each FIFO entry, and ties the unit's request position, credits,
 FIFO, output register and header beat to the checker's grant and beat
-positions. At NumCh = 2 the yices runs of the ``order`` task did not finish in
-200 s, and bitwuzla closes both tasks.
+positions. In one-off runs outside the make targets at NumCh = 2, yices did
+not finish the ``order`` task in 200 s, and bitwuzla closes both tasks.
 
 Delay line
 ~~~~~~~~~~
@@ -982,7 +986,8 @@ Assumptions
 ============== =================================================================== =========================================================
 Proof          Assumption                                                          Reason
 ============== =================================================================== =========================================================
-all three      Reset is low in the first cycle and high after it                   Reset under traffic is covered by simulation
+all three      Reset is low in the first cycle and high after it                   Reset under traffic is tested by ``acq_reset`` and
+                                                                                   ``acq_corner_reset``
 all three      The picked channel, address, word or lane is held for the trace     One free pick stands for every item
 stream         3 <= SEG_LOG2 <= 9, REC a multiple of 32 from 32 to                 ENABLE refuses other sets, and a segment is only queued
                (SEG_WORDS - 1) x 32, held from the packet start to its last beat   under an accepted set that layout writes cannot change
@@ -1059,9 +1064,11 @@ Not proved
 Results
 ~~~~~~~
 
-In the CI run of the present tree pinned to two cores, ``scripts/formal.sh``
-passed all 39 proofs and checks of the three blocks in 606 s, beside the
-testbench builds. The controller's lines were:
+In the latest run of ``make formal`` inside ``bash .ci/run`` on the present
+tree, pinned to two cores beside the testbench builds, all 39 proofs and
+checks of the three blocks passed. Its total time is given in the Measured
+results section of the Crescent-TDC README. The controller's lines below come
+from an earlier run of the same kind:
 
 ========================== ====== =====
 Proof                      Status Time

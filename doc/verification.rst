@@ -425,7 +425,7 @@ in a copy of the small netlist by replacing the TVALID flop
 same D, CLK and QN nets. The testbench without the TREADY window passed on
 that copy. With the window it fails from the first clock edge in reset, where
 TVALID is still X, and it stops at its error limit in cycle 6 with TVALID X.
-The same testbench passes on the unchanged netlist in 29 s.
+On the unchanged netlist ``make gate UNIT=ctdc_acq_top`` passes in 29 s.
 
 Formal proofs
 -------------
@@ -436,19 +436,32 @@ mutants are described in Crescent-TDC formal proofs.
 Make targets
 ------------
 
+The three tops are ``ctdc_top``, ``ctdc_trig_top`` and ``ctdc_acq_top``. The
+layout targets ``make pnr`` and ``make pnr-acq`` check no function, and their
+results are under Measured results in the README.
+
 ======================= ======================================================================
 Target                  What it runs
 ======================= ======================================================================
-``make lint``           Verilator ``-Wall`` and slang on both builds of both tops
-``make elab``           Yosys elaboration of both builds of both tops (``scripts/elab.sh``)
-``make test``           ``regress.list``, ``regress_b.list``, ``trig_unit.list`` and
-                        ``trig_regress.list``, coverage with ``COVERAGE=1``
+``make lint``           Verilator ``-Wall`` and slang on both builds of the three tops, the
+                        check of the generated reciprocal table and the check of the
+                        controller's C header against its register map
+``make elab``           Yosys elaboration of both builds of the three tops
+                        (``scripts/elab.sh``)
+``make test``           the eight run lists ``regress.list``, ``regress_b.list``,
+                        ``trig_unit.list``, ``trig_regress.list``, ``acq_unit.list``,
+                        ``acq_regress.list``, ``acq_regress_b.list`` and
+                        ``sys_regress.list``, with coverage when ``COVERAGE=1``
 ``make coverage``       the same runs with coverage, in ``build/coverage``
 ``make test-long``      ``regress_long.list``
 ``make formal``         every proof in ``formal/`` and the eqy checks (``scripts/formal.sh``)
 ``make mutants``        the mutant table
 ``make mutants-draw``   a draw of new rows for the mutant table, up to 30
-``make gate``           the gate-level check of the small build
+``make synth``          synthesis of one top for ASAP7 (``ctdc_top`` unless ``UNIT=`` names
+                        another, the large build unless ``BUILD_SIZE=small``), which gives
+                        the netlists of the gate-level check
+``make gate``           the gate-level check of the small-build netlists of the three tops,
+                        or of the one named by ``UNIT=``
 ``make ci``             ``lint``, ``elab``, ``test`` with coverage, ``formal`` and ``mutants``
 ======================= ======================================================================
 
@@ -471,9 +484,8 @@ that GCC needs minutes to optimize, while a run spends little time in it, so
 files that hold such code and no logic are compiled at ``-O0``. In the trigger
 engine's and the controller's testbenches the testbench is inlined into the root
 class, and the file with its main sequence also holds the scheduler's loop
-functions. We compile that file at ``-O0`` too, because optimizing it took up
-to two and a half minutes per build. The runs of these testbenches, none longer
-than half a minute, take up to 2.5 times as long.
+functions. We compile that file at ``-O0`` too, because optimizing it took
+minutes per build, although the runs of these testbenches are slower for it.
 
 Results
 -------
@@ -578,6 +590,8 @@ Every test runs on both builds. The tests are tasks in
 ``dv/tests/ctdc_trig_tests_*.svh``, selected with ``+TEST=``. Where a test
 counts records or checks a timestamp on its own, the expected value is worked
 out in the test from the stimulus and the specification, apart from the model.
+The ``trig_review_*`` tests cover the cases of Design review, Digital trigger
+engine, and the table names each case by its label there.
 
 ========================== ==================================================================
 Test                       Checks
@@ -634,22 +648,25 @@ Test                       Checks
                            record's lane follows the threshold of its own word
 ``trig_serial_restart``    a one-word gap or an APPLY mark inside a 12-bit pattern: no match,
                            and a match in every frame without one
-``trig_review_t1``         the T1 case: APPLY of T_A = 60 (and of width mode) 0 to 8 cycles
-                           after the input cycle of a crossing from 90 to 120 at T_A = 100,
-                           timestamp and mode of the old set
-``trig_review_t2``         the T2 cases: APPLY or a one-word gap while high in positive runt
-                           mode on a full swing and in glitch mode on 7,200-sample pulses
-                           falling 10 samples after the restart, only the real runts and
-                           glitches trigger
-``trig_review_t3``         the T3 cases: auto with HOLDOFF 100,000 samples and AUTO_TIMEOUT
-                           500 words (no forced record), the timeout meeting a real edge,
-                           FORCE beside a real single trigger and the next ARM
-``trig_review_t4``         the T4 case: full-swing steps at lanes 0 and 31 in both directions
-                           are no runts, real runts of both polarities between them all are
-``trig_review_t5``         the T5 cases: FORCE pending over gaps of 1 to 3 words gives
-                           exactly ``adc_cycle x 2^24`` of the next word, lane 0 with a
-                           borrow, n = d at lane 0, lane 0 at cycle 0 wrapping to the top
-                           of the 72-bit range
+``trig_review_t1``         T1, settings changed under a trigger in flight: APPLY of T_A = 60
+                           (and of width mode) 0 to 8 cycles after the input cycle of a
+                           crossing from 90 to 120 at T_A = 100, timestamp and mode of the
+                           old set
+``trig_review_t2``         T2, a restart while the signal is high: APPLY or a one-word gap
+                           while high in positive runt mode on a full swing and in glitch
+                           mode on 7,200-sample pulses falling 10 samples after the restart,
+                           only the real runts and glitches trigger
+``trig_review_t3``         T3, the auto timer, holdoff and FORCE: auto with HOLDOFF 100,000
+                           samples and AUTO_TIMEOUT 500 words (no forced record), the timeout
+                           meeting a real edge, FORCE beside a real single trigger and the
+                           next ARM
+``trig_review_t4``         T4, B and A crossed on one sample: full-swing steps at lanes 0 and
+                           31 in both directions are no runts, real runts of both polarities
+                           between them all are
+``trig_review_t5``         T5, forced timestamps and the lane 0 boundary: FORCE pending over
+                           gaps of 1 to 3 words gives exactly ``adc_cycle x 2^24`` of the
+                           next word, lane 0 with a borrow, n = d at lane 0, lane 0 at cycle
+                           0 wrapping to the top of the 72-bit range
 ``trig_regs``              ID and CONFIG from the register map, reset values, read-write
                            registers with random strobes, read-only writes refused, write-only
                            reads, APPLY with bit 0 or its strobe clear, unmapped addresses,
@@ -690,19 +707,21 @@ named ``trig_*``.
 Results
 ~~~~~~~
 
-Every line of ``dv/tests/trig_regress.list`` passes on both builds, 47 tests
-each. A run checks from one record (``trig_width_saturate``) to a few hundred
-(``trig_random``), bit for bit and at their exact cycles, and the NumPy check
-agrees with the records of all sixteen dumped tests on both builds.
-``trig_width_saturate`` simulates 524,402 cycles and every other run stays
-under 14,000. The model's own predictions, dumped with ``+DUMP_MODEL``, also
-agree with the NumPy check on the sixteen dumped tests at three seeds each.
+In ``make test`` every line of ``dv/tests/trig_regress.list`` passes on both
+builds, 47 tests each. A run checks from one record (``trig_width_saturate``)
+to a few hundred (``trig_random``), bit for bit and at their exact cycles, and
+the NumPy check agrees with the records of all sixteen dumped tests on both
+builds.
+
+The model's own predictions were also dumped with ``+DUMP_MODEL`` for the
+sixteen dumped tests at three seeds each, and they agree with the NumPy check.
+This was a one-off run outside the make targets.
 
 Acquisition-memory controller
 -----------------------------
 
-The controller's testbench was written from its interface specification and
-its top-level ports by verifiers who did not read its RTL. It reuses the
+The controller's testbench was written from Acquisition-memory controller
+interface and the controller's top-level ports. It reuses the
 project's APB master, ADC model, stream sink and clock module, and runs the
 digital trigger engine beside the controller on the same ADC stream, so a
 test can take triggers from the real engine or from a model.
@@ -715,7 +734,7 @@ Part                         What it does
 ============================ ==============================================================
 ``tb_ctdc_acq``              Top level with ``ctdc_acq_top``, ``ctdc_trig_top``, the models
                              and the test dispatch, a cycle watchdog (``+MAXCYC``) and the
-                             list of tasks a test can call.
+                             tasks a test can call.
 ``ctdc_trig_adc_bfm``        The ADC model of the trigger engine, with a pattern mode in
                              which every sample is a hash of its absolute sample index and
                              its channel, so a record shifted by one sample fails, and with
@@ -782,8 +801,8 @@ Test                       Checks
 ``acq_random``             random layouts and traffic, both sources, jumps, RD_ENABLE changes
 ``acq_reset``              resets mid-record and mid-packet, an access in the first cycle
                            after each
-``acq_review_a1`` to       one per finding of the design review (see its table)
-``acq_review_a5``
+``acq_review_a1`` to       one per case of Design review, Acquisition-memory controller (A1
+``acq_review_a5``          to A5)
 ``acq_corner_window``      trigger samples on lanes 0 and 31, off = 0, PRE = 0 and PRE = REC,
                            d = -SEG_WORDS and one beyond, triggers before and after their
                            words, DELAY 0, odd, even and 127
@@ -994,10 +1013,11 @@ Run             Build  Cycles   Packets Packets one sample    Largest     Bound 
 ``sys_delay``   small  40,245   166     3                     2.63        2.80    pass   6
 =============== ====== ======== ======= ===================== =========== ======= ====== ========
 
-The run times include the NumPy check, with four runs at once. The large
-build simulates 2,000 to 3,500 cycles a second and the small one 4,000 to
-7,000. The NumPy check agreed with every packet of these runs. Further figures
-of the runs are these:
+The figures come from ``make test``, which runs
+``dv/tests/sys_regress.list`` with the other run lists. The run times include
+the NumPy check, with four runs at once. The large build simulates 2,000 to
+3,500 cycles a second and the small one 4,000 to 7,000. The NumPy check agreed
+with every packet of these runs. Further figures of the runs are these:
 
 * ``sys_smoke``: the 200-word records held 124 (large) and 116 (small) marks of
   other triggers. The phase judged 15 triggers accepted, 16 busy, 20 early and
@@ -1013,8 +1033,8 @@ of the runs are these:
   accepted (large) and 84, 84 and 80 (small), besides overflow results.
 
 The same five tests also passed with two more seeds each on the large build
-and six more on the small one (40 runs). Those runs are not part of any make
-target.
+and six more on the small one (40 runs). Those seeds are in no run list, so
+the runs were made outside the make targets and no make target repeats them.
 
 Two faults planted in copies of the testbench outside the tree were caught by
 the system checks and the NumPy check in ``sys_smoke`` and ``sys_lanes`` on

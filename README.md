@@ -86,9 +86,10 @@ register-file models stand in for the memories.
   large build, 192 in the small one) with drop counting, one gap marker per
   run of drops and rebase markers for counter loads and offset changes.
 
-The ports, registers and timing are specified in `doc/interface.rst`, the
-units and their contracts in `doc/microarchitecture.rst`, and the software
-register header is `sw/ctdc_regs.h`.
+The ports, registers and timing are specified in Crescent-TDC interface
+(`doc/interface.rst`), the units and their contracts in Crescent-TDC
+microarchitecture (`doc/microarchitecture.rst`), and the software register
+header is `sw/ctdc_regs.h`.
 
 ## Digital trigger engine
 
@@ -138,9 +139,10 @@ Features:
 - Counters of triggers, forced triggers and gaps, the last timestamp as a
   snapshot, and four interrupts.
 
-The ports, registers and timing are specified in `doc/trig_interface.rst`,
-the units in `doc/trig_microarchitecture.rst`, and the software register
-header is `sw/ctdc_trig_regs.h`. The file list is `rtl/ctdc_trig.f`.
+The ports, registers and timing are specified in Digital trigger engine
+interface (`doc/trig_interface.rst`), the units in Digital trigger engine
+microarchitecture (`doc/trig_microarchitecture.rst`), and the software
+register header is `sw/ctdc_trig_regs.h`. The file list is `rtl/ctdc_trig.f`.
 
 ## Acquisition-memory controller
 
@@ -195,9 +197,11 @@ Features:
   is queued, a consistency check at ENABLE, CLEAR, ten counters and four
   interrupts.
 
-The ports, registers and timing are specified in `doc/acq_interface.rst`,
-the units in `doc/acq_microarchitecture.rst`, and the software register
-header is `sw/ctdc_acq_regs.h`. The file list is `rtl/ctdc_acq.f`.
+The ports, registers and timing are specified in Acquisition-memory
+controller interface (`doc/acq_interface.rst`), the units in
+Acquisition-memory controller microarchitecture
+(`doc/acq_microarchitecture.rst`), and the software register header is
+`sw/ctdc_acq_regs.h`. The file list is `rtl/ctdc_acq.f`.
 
 ## Layout
 
@@ -276,13 +280,14 @@ Per-channel errors of the eight-channel runs, in ps:
 | +2% drift, rms | 1.39 | 1.36 | 1.40 | 1.37 | 1.45 | 1.30 | 1.49 | 1.46 |
 | -2% drift, rms | 1.86 | 1.71 | 1.41 | 1.33 | 1.31 | 1.32 | 1.41 | 1.52 |
 
-The drift target has no peak figure. The largest single error under drift is
-8.4 ps at +2% and 10.9 ps at -2%, on codes outside the calibrated span (401
-and 772 of the 20,008 events).
+The drift target has no peak figure. In the same `make test-long` runs
+(`drift large 32`) the largest single error under drift is 8.4 ps at +2% and
+10.9 ps at -2%, on codes outside the calibrated span (401 and 772 of the
+20,008 events).
 
 The top-level tests were also run on 313 fresh seeds (161 large, 152 small,
 the long-tier tests among them) with no failure, on the tree before the two
-fixes of the release audit (see the design review). Those runs are not part of
+fixes of the release audit (Design review, Release audit). Those runs are not part of
 any make target.
 
 ### Layout
@@ -318,15 +323,16 @@ slack at the WC and BC corners at 450 MHz.
 | ctdc_merge (6 register files) | 13,999 | +862 / +1,319 | +31.1 / +0.5 | pass |
 | ctdc_seq | 6,984 | +640 / +1,273 | +12.3 / +11.7 | pass |
 
-The table's figures were checked by `syn/check.py`. The six units other than
+The table's figures come from `make pnr` and were checked by `syn/check.py`.
+The six units other than
 ctdc_lut ran one after another on three cores, beside the runs of the
 controller's memory unit. Ingress took 5 minutes, cdf 8, hist 19, seq 22,
 drift 26 and merge 36. ctdc_lut ran on four cores and took 44 minutes, with a
 detailed router peak of 13.4 GB, and two such runs do not fit beside each
 other on this machine.
 
-Simulation runs at about 20,000 to 40,000 cycles a second for the large build
-and 70,000 to 150,000 for the small one.
+In `make test`, simulation runs at about 20,000 to 40,000 cycles a second for
+the large build and 70,000 to 150,000 for the small one.
 
 ### Digital trigger engine
 
@@ -356,8 +362,9 @@ now take their delays from the propagated clock at one of the block's own
 flops, as unit inputs did, because in the chip one balanced tree clocks the
 driving register too (syn/constraint.sdc gives the reasons).
 
-Both builds are above the plan's estimate of 25,000 to 40,000 cells. In the
-large build's synthesis report the width qualifier (32 lanes of 24-bit widths
+Both builds are above the 25,000 to 40,000 cells estimated for the large
+build before its RTL was written. In the large build's report of `make synth
+UNIT=ctdc_trig_top` the width qualifier (32 lanes of 24-bit widths
 and compares, held over two stages) takes 32% of the area, the front 21%, the
 serial qualifier 15%, the accept unit 12%, the interpolation 10% and the
 registers 10%.
@@ -384,8 +391,8 @@ The controller's figures were measured on the present tree.
 | Size | | large build 37,787 cells, 40,338 um2 with 19 macros (eight fakeram7_256x256, eight fakeram7_64x256, one fakeregfile_128x64, two fakeregfile_64x64); small build 29,503 cells, 21,943 um2 with 11 macros | `make synth UNIT=ctdc_acq_top` |
 | Clock, after layout | 450 MHz, WC and BC, every net routed, no DRC | all seven units pass at both corners (table below); the whole small build passed global routing with +308.2 ps setup and +11.7 ps hold slack at WC and was stopped in its detailed router's second pass | `make pnr-acq`, `make pnr UNIT=ctdc_acq_mem BUILD_SIZE=small`; `make pnr UNIT=ctdc_acq_top BUILD_SIZE=small ROUTE_CORES=2` (stopped in detailed routing) |
 
-The large build is above the plan's estimate of 15,000 to 30,000 cells. The
-delay line (input register, even-delay and bypass register and output
+The large build is above the 15,000 to 30,000 cells estimated before its RTL
+was written. In the report of `make synth UNIT=ctdc_acq_top` the delay line (input register, even-delay and bypass register and output
 multiplexers, 11,844 cells) and the readout (output FIFO of four beats, output
 register, previous word and rotator, 12,552 cells) take most of it.
 
@@ -413,13 +420,14 @@ and the memory unit's 143.64 x 174.96 um at 50%. Denser dies were not tried.
 | ctdc_acq_read | 13,446 | +940 / +1,127 | +33.9 / +17.2 | pass |
 | ctdc_acq_regs | 4,213 | +632 / +1,046 | +29.3 / +14.3 | pass |
 
-The six units other than the memory unit ran side by side on two threads
-each, with a CI run beside them most of the time, and took 9 to 113 minutes.
-The memory unit took 33 minutes on three cores beside other layouts, 25 of
+In `make pnr-acq` the six units other than the memory unit ran side by side
+on two threads each, with a CI run beside them most of the time, and took 9 to 113 minutes.
+The memory unit (`make pnr UNIT=ctdc_acq_mem BUILD_SIZE=small`) took 33
+minutes on three cores beside other layouts, 25 of
 them in the detailed router, which reached no violations in its fifth pass
 with a peak of 7.7 GB.
 
-The memory unit passed on its fifth run. Its first two runs stopped in
+The memory unit passed on its fifth run of that target. Its first two runs stopped in
 clock-tree hold repair at the buffer cap, first the default 20% and then 60%,
 so its cap is now 100%. The next two had a die 122.04 um wide, in which the
 header column stood 17.6 um from the right bank column. Their router did not
@@ -447,7 +455,8 @@ stopped 10% in, so the whole block has not been laid out to the end.
 
 Earlier whole-block runs on the large build failed detailed placement at 40%
 utilization with a 2 um halo (buffers at the packed macro pins found no site)
-and, at 30% with 20 um channels, reached global routing with +118.3 ps before
+and, at 30% with 20 um channels, reached global routing with +118.3 ps (`make pnr UNIT=ctdc_acq_top
+BUILD_SIZE=large`) before
 the router was killed for lack of memory at 24.3 GB, 20% into its first pass on
 four threads.
 
@@ -457,8 +466,10 @@ Known issues, missed targets and features not yet built are listed, each with
 its reason, in `dv/tests/known_issues.list`. There are two:
 
 - The acquisition controller has no finished whole-block layout. It is signed
-  off unit by unit, and all seven units pass at 450 MHz. The whole small build
-  passed global routing with +308.2 ps setup and +11.7 ps hold slack at WC,
+  off unit by unit, and all seven units pass at 450 MHz (`make pnr-acq`). The
+  whole small build (`make pnr UNIT=ctdc_acq_top BUILD_SIZE=small
+  ROUTE_CORES=2`) passed global routing with +308.2 ps setup and +11.7 ps
+  hold slack at WC,
   but its router takes about an hour a pass on the two threads that keep it
   in this machine's memory and was stopped in its second pass (see its
   results above).
