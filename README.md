@@ -36,9 +36,8 @@ controller's macro shapes without changing the TDC's.
 
 Release 1.1 adds the digital trigger engine below, whose ID register reads
 0x54470100 (block code "TG", version 1.0). It is laid out whole at 450 MHz,
-timed under the earlier rule for output delays (see its results and the known
-issues), its netlist passes the gate-level check, and its proofs, coverage and
-mutants meet their targets (results below).
+its netlist passes the gate-level check, and its proofs, coverage and mutants
+meet their targets (results below).
 
 Release 1.2 adds the acquisition-memory controller below, whose ID register
 reads 0x41510100 (block code "AQ", version 1.0). Every feature of its
@@ -250,10 +249,9 @@ except the rows for formal proofs, coverage, mutants and CI time, which come
 from `bash .ci/run` of the present tree with all three blocks (the RTL of
 Crescent-TDC differs from the release only in assertion labels and the RAM
 wrappers' new shapes), and the layouts. The layouts of Crescent-TDC's seven
-units and of the controller's units were run on the present
-`syn/constraint.sdc`, which takes output delays, like input delays, from the
-propagated clock at one of the design's own flops. The trigger engine's
-layout predates that rule (see the known issues).
+units, of the trigger engine and of the controller's units were run on the
+present `syn/constraint.sdc`, which takes output delays, like input delays,
+from the propagated clock at one of the design's own flops.
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
@@ -346,21 +344,24 @@ The trigger engine's figures were measured on the present tree.
 | Independent check | NumPy recomputes the triggers from the dumped samples | agrees with every record of the 16 edge, pulse-width, runt and serial runs; interpolation error against the analog crossing with 8-bit codes and noise: rms 10 to 26 ps per run, peak 67 ps (one sample is 69.4 ps) | `make test` (`dv/scripts/ctdc_trig_check.py`) |
 | Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +727 ps (register to register +1,031 ps), large build; +724 ps, small build | `make synth UNIT=ctdc_trig_top` |
 | Size | | large build 53,614 cells, 7,665 um2; small build 51,531 cells, 7,295 um2; no macros | `make synth UNIT=ctdc_trig_top` |
-| Clock, after layout | 450 MHz, WC and BC | whole large build flat: every net routed (65,347), no DRC violation, setup slack +379.6 ps (WC) and +592.7 ps (BC), hold slack +12.1 ps (WC) and +8.9 ps (BC), with output delays taken from the ideal clock | `make pnr UNIT=ctdc_trig_top BUILD_SIZE=large` |
+| Clock, after layout | 450 MHz, WC and BC | whole large build flat: every net routed (65,347), no DRC violation, setup slack +480.6 ps (WC) and +739.5 ps (BC), hold slack +12.1 ps (WC) and +8.9 ps (BC) | `make pnr UNIT=ctdc_trig_top BUILD_SIZE=large` |
 | Gate level | known control outputs from X, one top-level test | every control output known for all 789 cycles after reset; 135 records (2 forced, 7 on lane 0, one wrapping at cycle 0) bit for bit and exactly 14 cycles after their input register, 69 APB checks; 80 to 88 s in Icarus | `make gate UNIT=ctdc_trig_top`, small build |
 | Formal proofs | | prefix scan, front states and crossings, accept spacing and forcing rules, input-to-record latency and increasing timestamps (yices), and the serial qualifier's clock count, compaction and history against a sequential shift (bitwuzla), all by k-induction | `make formal` |
 | Coverage | 90% of lines and branches of the trigger units, every cover point | 99.9% of lines (728 of 729), 99.0% of branches (283 of 286), every cover point hit | `make ci` (`make coverage`) |
 | Mutants | at least 12 rows, each killed by a named test, at most one waived with a proof | 12 rows: 11 killed, M41 waived and proved equivalent by a SymbiYosys miter in `make formal` | `make mutants` |
 
 The layout of the large build has 66,822 cells after repair (2,174 of them
-taps) in 8,537 um2 at 50% utilization. It took 2 h 39 min on four cores, 1 h 47
-min of it in the detailed router, which peaked at 19.0 GB. The first attempt
+taps) in 8,537 um2 at 50% utilization. It took 1 h 29 min on four cores, 48
+min of it in the detailed router, which reached no violations in its eighth
+pass and peaked at 18.8 GB, so it cannot run beside another large layout on
+this machine. The first attempt
 stopped in clock-tree hold repair at the buffer limit (12,592 buffers, hold
 -223 ps at the ADC input registers), because the top's input minimum delays
 were taken from the ideal clock against a tree about 250 ps deep. Top inputs
-now take their delays from the propagated clock at one of the block's own
-flops, as unit inputs did, because in the chip one balanced tree clocks the
-driving register too (syn/constraint.sdc gives the reasons).
+and outputs now take their delays from the propagated clock at one of the
+block's own flops, as unit ports do, because in the chip one balanced tree
+clocks the register on the far side too (syn/constraint.sdc gives the
+reasons).
 
 Both builds are above the 25,000 to 40,000 cells estimated for the large
 build before its RTL was written. In the large build's report of `make synth
@@ -463,18 +464,12 @@ four threads.
 ## Known issues
 
 Known issues, missed targets and features not yet built are listed, each with
-its reason, in `dv/tests/known_issues.list`. There are two:
+its reason, in `dv/tests/known_issues.list`. There is one:
 
 - The acquisition controller has no finished whole-block layout. It is signed
   off unit by unit, and all seven units pass at 450 MHz (`make pnr-acq`). The
   whole small build (`make pnr UNIT=ctdc_acq_top BUILD_SIZE=small
   ROUTE_CORES=2`) passed global routing with +308.2 ps setup and +11.7 ps
-  hold slack at WC,
-  but its router takes about an hour a pass on the two threads that keep it
-  in this machine's memory and was stopped in its second pass (see its
-  results above).
-- The trigger engine's whole-block layout was timed with output delays taken
-  from the ideal clock and has not been run again under the present
-  `syn/constraint.sdc`. Its output hold at WC and BC is therefore untimed. Its
-  router needs about 19 GB on four threads and cannot share the machine with
-  another layout.
+  hold slack at WC, but its router takes about an hour a pass on the two
+  threads that keep it in this machine's memory and was stopped in its second
+  pass (see its results above).
