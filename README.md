@@ -285,8 +285,8 @@ The drift target has no peak figure. In the same `make test-long` runs
 
 The top-level tests were also run on 313 fresh seeds (161 large, 152 small,
 the long-tier tests among them) with no failure, on the tree before the two
-fixes of the release audit (Design review, Release audit). Those runs are not part of
-any make target.
+fixes of the release audit (Design review, Release audit). Those runs are not
+part of any make target.
 
 ### Layout
 
@@ -342,8 +342,8 @@ The trigger engine's figures were measured on the present tree.
 | Throughput | one word per channel every cycle, no stall | every word judged in every run, no ready on any port | `make test`, both builds |
 | Tests | every mode, arming mode, command and corner case | 47 tests on each build, 94 of 94 runs pass, and the five unit testbenches pass | `make test` (`trig_regress.list`, `trig_unit.list`) |
 | Independent check | NumPy recomputes the triggers from the dumped samples | agrees with every record of the 16 edge, pulse-width, runt and serial runs; interpolation error against the analog crossing with 8-bit codes and noise: rms 10 to 26 ps per run, peak 67 ps (one sample is 69.4 ps) | `make test` (`dv/scripts/ctdc_trig_check.py`) |
-| Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +727 ps (register to register +1,031 ps), large build; +724 ps, small build | `make synth UNIT=ctdc_trig_top` |
-| Size | | large build 53,614 cells, 7,665 um2; small build 51,531 cells, 7,295 um2; no macros | `make synth UNIT=ctdc_trig_top` |
+| Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +727 ps (register to register +1,031 ps), large build; +724 ps, small build | `make synth UNIT=ctdc_trig_top`, `BUILD_SIZE=small` for the small build |
+| Size | | large build 53,614 cells, 7,665 um2; small build 51,531 cells, 7,295 um2; no macros | `make synth UNIT=ctdc_trig_top`, `BUILD_SIZE=small` for the small build |
 | Clock, after layout | 450 MHz, WC and BC | whole large build flat: every net routed (65,347), no DRC violation, setup slack +480.6 ps (WC) and +739.5 ps (BC), hold slack +12.1 ps (WC) and +8.9 ps (BC) | `make pnr UNIT=ctdc_trig_top BUILD_SIZE=large` |
 | Gate level | known control outputs from X, one top-level test | every control output known for all 789 cycles after reset; 135 records (2 forced, 7 on lane 0, one wrapping at cycle 0) bit for bit and exactly 14 cycles after their input register, 69 APB checks; 80 to 88 s in Icarus | `make gate UNIT=ctdc_trig_top`, small build |
 | Formal proofs | | prefix scan, front states and crossings, accept spacing and forcing rules, input-to-record latency and increasing timestamps (yices), and the serial qualifier's clock count, compaction and history against a sequential shift (bitwuzla), all by k-induction | `make formal` |
@@ -353,14 +353,14 @@ The trigger engine's figures were measured on the present tree.
 The layout of the large build has 66,822 cells after repair (2,174 of them
 taps) in 8,537 um2 at 50% utilization. It took 1 h 29 min on four cores, 48
 min of it in the detailed router, which reached no violations in its eighth
-pass and peaked at 18.8 GB, so it cannot run beside another large layout on
-this machine. The first attempt
-stopped in clock-tree hold repair at the buffer limit (12,592 buffers, hold
--223 ps at the ADC input registers), because the top's input minimum delays
-were taken from the ideal clock against a tree about 250 ps deep. Top inputs
-and outputs now take their delays from the propagated clock at one of the
-block's own flops, as unit ports do, because in the chip one balanced tree
-clocks the register on the far side too (syn/constraint.sdc gives the
+pass and peaked at 19.2 GB. That is most of the machine's 24 GB, so no other
+layout can run beside it. The engine's first layout, under an earlier input
+rule, stopped in clock-tree hold repair at the buffer limit (12,592 buffers,
+hold -223 ps at the ADC input registers), because the top's input minimum
+delays were taken from the ideal clock against a tree about 250 ps deep. Top
+inputs and outputs now take their delays from the propagated clock at one of
+the block's own flops, as unit ports do, because in the chip one balanced
+tree clocks the register on the far side too (syn/constraint.sdc gives the
 reasons).
 
 Both builds are above the 25,000 to 40,000 cells estimated for the large
@@ -388,14 +388,15 @@ The controller's figures were measured on the present tree.
 | Formal proofs | the five invariants of the specification, at reduced sizes where the full one does not close | segment ownership of writes and reads, one outcome per accepted trigger and records in accepted order (full segment range and cycle width, one or two channels), readout stream order and data under any TREADY (two channels, one lane of the word), the bank slot (four channels) and the delay line for every DELAY (one channel): 6 proofs by k-induction, 2 to 67 s each, with their checkers bound into the simulation runs | `make formal` (in `bash .ci/run`, two cores) |
 | Mutants | at least 12 rows, each killed by a named test, at most two waived, each with a proof in `formal/` | 14 rows, two from each unit: 12 killed by unit tests and `acq_smoke`, M60 and M64 waived, each proved equivalent by a SymbiYosys miter | `make mutants`, `make formal` (in `bash .ci/run`) |
 | Gate level | known control outputs from X, one top-level test | every control output known for all 644 cycles after reset; stream outputs 0 with TREADY held low through reset and the first 16 cycles after it (a TVALID flop without reset, planted in a copy of the netlist, fails this); 9 records (9 header and 72 data beats, one across the cycle wrap) bit for bit, each header exactly 3 cycles after its close, 30 beats held under TREADY low, 72 APB checks; 29 s in Icarus | `make gate UNIT=ctdc_acq_top`, small build |
-| Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +476 ps (input to register; register to register +1,047 ps), large build; +473.5 ps (register to register +1,006 ps), small build | `make synth UNIT=ctdc_acq_top` |
-| Size | | large build 37,787 cells, 40,338 um2 with 19 macros (eight fakeram7_256x256, eight fakeram7_64x256, one fakeregfile_128x64, two fakeregfile_64x64); small build 29,503 cells, 21,943 um2 with 11 macros | `make synth UNIT=ctdc_acq_top` |
-| Clock, after layout | 450 MHz, WC and BC, every net routed, no DRC | all seven units pass at both corners (table below); the whole small build passed global routing with +308.2 ps setup and +11.7 ps hold slack at WC and was stopped in its detailed router's second pass | `make pnr-acq`, `make pnr UNIT=ctdc_acq_mem BUILD_SIZE=small`; `make pnr UNIT=ctdc_acq_top BUILD_SIZE=small ROUTE_CORES=2` (stopped in detailed routing) |
+| Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +476 ps (input to register; register to register +1,047 ps), large build; +473.5 ps (register to register +1,006 ps), small build | `make synth UNIT=ctdc_acq_top`, `BUILD_SIZE=small` for the small build |
+| Size | | large build 37,787 cells, 40,338 um2 with 19 macros (eight fakeram7_256x256, eight fakeram7_64x256, one fakeregfile_128x64, two fakeregfile_64x64); small build 29,503 cells, 21,943 um2 with 11 macros | `make synth UNIT=ctdc_acq_top`, `BUILD_SIZE=small` for the small build |
+| Clock, after layout | 450 MHz, WC and BC, every net routed, no DRC | all seven units pass at both corners (table below); the whole small build passed global routing with +308.2 ps setup and +11.7 ps hold slack at WC and was stopped in its detailed router's second pass | `make pnr-acq`, `make pnr UNIT=ctdc_acq_mem BUILD_SIZE=small NUM_CORES=3`; `make pnr UNIT=ctdc_acq_top BUILD_SIZE=small ROUTE_CORES=2` (stopped in detailed routing) |
 
 The large build is above the 15,000 to 30,000 cells estimated before its RTL
-was written. In the report of `make synth UNIT=ctdc_acq_top` the delay line (input register, even-delay and bypass register and output
-multiplexers, 11,844 cells) and the readout (output FIFO of four beats, output
-register, previous word and rotator, 12,552 cells) take most of it.
+was written. In the report of `make synth UNIT=ctdc_acq_top` the delay line
+(input register, even-delay and bypass register and output multiplexers,
+11,844 cells) and the readout (output FIFO of four beats, output register,
+previous word and rotator, 12,552 cells) take most of it.
 
 The controller's seven units are laid out one by one at the small-build
 parameters by `make pnr-acq`, from the same `syn/config.mk` and
@@ -421,16 +422,17 @@ and the memory unit's 143.64 x 174.96 um at 50%. Denser dies were not tried.
 | ctdc_acq_read | 13,446 | +940 / +1,127 | +33.9 / +17.2 | pass |
 | ctdc_acq_regs | 4,213 | +632 / +1,046 | +29.3 / +14.3 | pass |
 
-In `make pnr-acq` the six units other than the memory unit ran side by side
-on two threads each, with a CI run beside them most of the time, and took 9 to 113 minutes.
-The memory unit (`make pnr UNIT=ctdc_acq_mem BUILD_SIZE=small`) took 33
-minutes on three cores beside other layouts, 25 of
-them in the detailed router, which reached no violations in its fifth pass
-with a peak of 7.7 GB.
+`make pnr-acq` lays out the seven units one after another. For the table the
+six units other than the memory unit were laid out side by side instead, each
+by its own `make pnr UNIT=<unit> BUILD_SIZE=small` on two threads, with a CI
+run beside them most of the time, and took 9 to 113 minutes. The memory unit
+(`make pnr UNIT=ctdc_acq_mem BUILD_SIZE=small NUM_CORES=3`) took 33 minutes
+beside other layouts, 25 of them in the detailed router, which reached no
+violations in its fifth pass with a peak of 7.7 GB.
 
-The memory unit passed on its fifth run of that target. Its first two runs stopped in
-clock-tree hold repair at the buffer cap, first the default 20% and then 60%,
-so its cap is now 100%. The next two had a die 122.04 um wide, in which the
+The memory unit passed on its fifth run of that target. Its first two runs
+stopped in clock-tree hold repair at the buffer cap, first the default 20%
+and then 60%, so its cap is now 100%. The next two had a die 122.04 um wide, in which the
 header column stood 17.6 um from the right bank column. Their router did not
 reach zero violations: 255 after the tenth pass in one run, and in the other,
 on four threads beside Crescent-TDC's small units, 199 after its nineteenth
@@ -456,10 +458,9 @@ stopped 10% in, so the whole block has not been laid out to the end.
 
 Earlier whole-block runs on the large build failed detailed placement at 40%
 utilization with a 2 um halo (buffers at the packed macro pins found no site)
-and, at 30% with 20 um channels, reached global routing with +118.3 ps (`make pnr UNIT=ctdc_acq_top
-BUILD_SIZE=large`) before
+and, at 30% with 20 um channels, reached global routing with +118.3 ps before
 the router was killed for lack of memory at 24.3 GB, 20% into its first pass on
-four threads.
+four threads (`make pnr UNIT=ctdc_acq_top BUILD_SIZE=large`).
 
 ## Known issues
 
