@@ -700,10 +700,11 @@ Proof                     Status Time
 ``ctdc_trig_ts``          PASS   168 s
 ========================= ====== =====
 
-The timestamp proof is the slow one. In ``make formal`` inside
-``bash .ci/run`` it took 113 s on six cores, but it did not finish in 600 s
-pinned to two cores, where the simulation runs share the cores with the
-proofs. The time limit of ``scripts/formal.sh`` is therefore 1,200 s.
+The timestamp proof is the slow one. In one run of ``make formal`` inside
+``bash .ci/run`` pinned to two cores, where the simulation runs share the
+cores with the proofs, it did not finish in 600 s, although it took 113 s in
+a run on six cores and 75 s in the latest two-core run. The time limit of
+``scripts/formal.sh`` is therefore 1,200 s.
 
 Each proof was also run once against a planted fault in a copy of its unit,
 outside the flow, and none of them passed. Lanes below ``remain`` blocked one
@@ -1067,18 +1068,17 @@ Results
 In the latest run of ``make formal`` inside ``bash .ci/run`` on the present
 tree, pinned to two cores beside the testbench builds, all 39 proofs and
 checks of the three blocks passed. Its total time is given in the Measured
-results section of the Crescent-TDC README. The controller's lines below come
-from an earlier run of the same kind:
+results section of the Crescent-TDC README. The controller's lines were:
 
 ========================== ====== =====
 Proof                      Status Time
 ========================== ====== =====
-``ctdc_acq_delay``         PASS   10 s
-``ctdc_acq_m60``           PASS   14 s
-``ctdc_acq_m64``           PASS   1 s
-``ctdc_acq_own``           PASS   2 s
-``ctdc_acq_record``        PASS   4 s
-``ctdc_acq_slot``          PASS   19 s
-``ctdc_acq_stream_order``  PASS   60 s
-``ctdc_acq_stream_data``   PASS   67 s
+``ctdc_acq_delay``         PASS   6 s
+``ctdc_acq_m60``           PASS   10 s
+``ctdc_acq_m64``           PASS   2 s
+``ctdc_acq_own``           PASS   1 s
+``ctdc_acq_record``        PASS   3 s
+``ctdc_acq_slot``          PASS   12 s
+``ctdc_acq_stream_order``  PASS   40 s
+``ctdc_acq_stream_data``   PASS   43 s
 ========================== ====== =====

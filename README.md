@@ -264,10 +264,10 @@ from the propagated clock at one of the design's own flops.
 | Clock, after layout | 450 MHz, WC and BC | every unit passes at both corners (layout table below) | `make pnr` |
 | Size | | large build 150,406 cells, 90,665 um2, 20 SRAM and 18 register-file macros; small build 48,267 cells, 27,975 um2, 12 macros | `make synth` |
 | Gate level | known control outputs from X, one top-level test | every control output known for 5,376 cycles after reset; 76 events exactly 72 cycles after capture with the specified timestamps and stream records | `make gate`, small build |
-| Formal proofs | | 19 SymbiYosys proofs by k-induction (yices), the time order of the stream through the whole merge among them (five tasks, small build), and 2 eqy equivalence checks pass; with the trigger engine's ten and the acquisition controller's eight, 39 of 39 in 661 s | `make formal` (in `bash .ci/run`, two cores) |
+| Formal proofs | | 19 SymbiYosys proofs by k-induction (yices), the time order of the stream through the whole merge among them (five tasks, small build), and 2 eqy equivalence checks pass; with the trigger engine's ten and the acquisition controller's eight, 39 of 39 in 366 s | `make formal` (in `bash .ci/run`, two cores) |
 | Coverage | 90% of lines and branches, every cover point | 95.3% of lines (1,641 of 1,722), 98.6% of branches (696 of 706) of Crescent-TDC's RTL, every cover point of the three blocks (154 of 154) hit, over 239 of 239 passing runs, every exclusion with its reason in `dv/coverage_waivers.txt` | `make ci` (`make coverage`) |
 | Mutants | 30, at most two waived | 64 rows of the three blocks: 59 killed, 5 waived (M07 and M25 of Crescent-TDC by eqy, M41 of the trigger engine and M60 and M64 of the acquisition controller by miters, all in `make formal`) | `make mutants` (in `bash .ci/run`) |
-| CI time | about 30 minutes on eight cores, under 90 minutes on two | 75.2 minutes (4,512 s) pinned to two cores (`taskset -c 0,1`) and 32.3 minutes (1,940 s) pinned to the other six of the eight cores, the two runs side by side on clean clones with no layout running, each for lint, elab, 239 runs with coverage, 39 proofs and 64 mutant rows | `bash .ci/run` |
+| CI time | about 30 minutes on eight cores, under 90 minutes on two | 46.3 minutes (2,776 s) pinned to two cores (`taskset -c 0,1`) and 19.1 minutes (1,147 s) pinned to the other six of the eight cores, the two runs side by side on clean clones with no layout running, each for lint, elab, 239 runs with coverage, 39 proofs and 64 mutant rows | `bash .ci/run` |
 
 Per-channel errors of the eight-channel runs, in ps:
 
@@ -385,7 +385,7 @@ The controller's figures were measured on the present tree.
 | Independent check | NumPy rebuilds the records from the dumped samples and triggers | agrees with every header and data beat of every dumped run (514 records over the 34 runs of the second list) | `make test` (`dv/scripts/ctdc_acq_check.py`) |
 | System test with Crescent-TDC | records aligned to the TDC's own timestamps | 5 tests on each build, 10 of 10 runs pass: every header equals its event on `tp_o` bit for bit, every record starts at the sample its timestamp names, and every true-trigger mark lies at PRE, or next to it only where the true time is within the accuracy bound (2.0 to 2.8 ps) of a sample boundary; overflow events rejected and counted, a table swap, the 48-bit wrap inside a record, and DELAY too short (every trigger late); NumPy agrees with every packet | `make test` (`sys_regress.list`), both builds |
 | Coverage | 90% of lines and branches, every cover point | 100% of lines (693 of 693), 99.6% of branches (236 of 237), every cover point of the controller hit | `make ci` (`make coverage`) |
-| Formal proofs | the five invariants of the specification, at reduced sizes where the full one does not close | segment ownership of writes and reads, one outcome per accepted trigger and records in accepted order (full segment range and cycle width, one or two channels), readout stream order and data under any TREADY (two channels, one lane of the word), the bank slot (four channels) and the delay line for every DELAY (one channel): 6 proofs by k-induction, 2 to 67 s each, with their checkers bound into the simulation runs | `make formal` (in `bash .ci/run`, two cores) |
+| Formal proofs | the five invariants of the specification, at reduced sizes where the full one does not close | segment ownership of writes and reads, one outcome per accepted trigger and records in accepted order (full segment range and cycle width, one or two channels), readout stream order and data under any TREADY (two channels, one lane of the word), the bank slot (four channels) and the delay line for every DELAY (one channel): 6 proofs by k-induction, 1 to 43 s each, with their checkers bound into the simulation runs | `make formal` (in `bash .ci/run`, two cores) |
 | Mutants | at least 12 rows, each killed by a named test, at most two waived, each with a proof in `formal/` | 14 rows, two from each unit: 12 killed by unit tests and `acq_smoke`, M60 and M64 waived, each proved equivalent by a SymbiYosys miter | `make mutants`, `make formal` (in `bash .ci/run`) |
 | Gate level | known control outputs from X, one top-level test | every control output known for all 644 cycles after reset; stream outputs 0 with TREADY held low through reset and the first 16 cycles after it (a TVALID flop without reset, planted in a copy of the netlist, fails this); 9 records (9 header and 72 data beats, one across the cycle wrap) bit for bit, each header exactly 3 cycles after its close, 30 beats held under TREADY low, 72 APB checks; 29 s in Icarus | `make gate UNIT=ctdc_acq_top`, small build |
 | Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +476 ps (input to register; register to register +1,047 ps), large build; +473.5 ps (register to register +1,006 ps), small build | `make synth UNIT=ctdc_acq_top`, `BUILD_SIZE=small` for the small build |
