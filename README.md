@@ -322,12 +322,11 @@ slack at the WC and BC corners at 450 MHz.
 | ctdc_seq | 6,984 | +640 / +1,273 | +12.3 / +11.7 | pass |
 
 The table's figures come from `make pnr` and were checked by `syn/check.py`.
-The six units other than
-ctdc_lut ran one after another on three cores, beside the runs of the
-controller's memory unit. Ingress took 5 minutes, cdf 8, hist 19, seq 22,
-drift 26 and merge 36. ctdc_lut ran on four cores and took 44 minutes, with a
-detailed router peak of 13.4 GB, and two such runs do not fit beside each
-other on this machine.
+The six units other than ctdc_lut ran one after another on three cores, beside
+the runs of the controller's memory unit. Ingress took 5 minutes, cdf 8, hist
+19, seq 22, drift 26 and merge 36. ctdc_lut ran on four cores and took 44
+minutes, with a detailed router peak of 13.4 GB, and two such runs do not fit
+beside each other on this machine.
 
 In `make test`, simulation runs at about 20,000 to 40,000 cycles a second for
 the large build and 70,000 to 150,000 for the small one.
@@ -431,16 +430,16 @@ beside other layouts, 25 of them in the detailed router, which reached no
 violations in its fifth pass with a peak of 7.7 GB.
 
 The memory unit passed on its fifth run of that target. Its first two runs
-stopped in clock-tree hold repair at the buffer cap, first the default 20%
-and then 60%, so its cap is now 100%. The next two had a die 122.04 um wide, in which the
-header column stood 17.6 um from the right bank column. Their router did not
-reach zero violations: 255 after the tenth pass in one run, and in the other,
-on four threads beside Crescent-TDC's small units, 199 after its nineteenth
-pass (72 minutes), having swung between 83 and 544 over the last four. After
-its sixth pass all 466 of its violations lay in one spot about 6 um across,
-where the bank's address and upper write-data pins face the header's edge
-just below the top port pins. The right column now stands 21.6 um further
-out, and 37 um from the header column.
+stopped in clock-tree hold repair at the buffer cap, first the default 20% and
+then 60%, so its cap is now 100%. The next two had a die 122.04 um wide, in
+which the header column stood 17.6 um from the right bank column. Their router
+did not reach zero violations: 255 after the tenth pass in one run, and in the
+other, on four threads beside Crescent-TDC's small units, 199 after its
+nineteenth pass (72 minutes), having swung between 83 and 544 over the last
+four. After its sixth pass all 466 of its violations lay in one spot about 6
+um across, where the bank's address and upper write-data pins face the
+header's edge just below the top port pins. The right column now stands 21.6
+um further out, and 37 um from the header column.
 
 The whole small build was laid out once more, with its macros in the same
 kind of columns: acquisition banks on the outer edges and delay banks back to
