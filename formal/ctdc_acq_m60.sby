@@ -6,7 +6,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -I rtl/include --blackboxed-module ctdc_ram_sp --blackboxed-module ctdc_ram_2p rtl/ctdc_pkg.sv rtl/ctdc_trig_pkg.sv rtl/ctdc_acq_pkg.sv rtl/ctdc_ram_sp.sv rtl/ctdc_ram_2p.sv rtl/ctdc_acq_mem.sv ctdc_acq_mem_m60.sv rtl/ctdc_acq_read.sv ctdc_acq_m60_formal.sv --top ctdc_acq_m60_formal
+read_slang -I rtl/include --blackboxed-module ctdc_ram_sp --blackboxed-module ctdc_ram_2p rtl/ctdc_pkg.sv rtl/ctdc_trig_pkg.sv rtl/ctdc_dec_pkg.sv rtl/ctdc_acq_pkg.sv rtl/ctdc_ram_sp.sv rtl/ctdc_ram_2p.sv rtl/ctdc_acq_mem.sv ctdc_acq_mem_m60.sv rtl/ctdc_acq_read.sv ctdc_acq_m60_formal.sv --top ctdc_acq_m60_formal
 prep -top ctdc_acq_m60_formal
 flatten
 # SHARED RAM DATA
@@ -22,6 +22,7 @@ opt_clean
 rtl/include/ctdc_assert.svh ../rtl/include/ctdc_assert.svh
 rtl/ctdc_pkg.sv ../rtl/ctdc_pkg.sv
 rtl/ctdc_trig_pkg.sv ../rtl/ctdc_trig_pkg.sv
+rtl/ctdc_dec_pkg.sv ../rtl/ctdc_dec_pkg.sv
 rtl/ctdc_acq_pkg.sv ../rtl/ctdc_acq_pkg.sv
 rtl/ctdc_ram_sp.sv ../rtl/ctdc_ram_sp.sv
 rtl/ctdc_ram_2p.sv ../rtl/ctdc_ram_2p.sv

@@ -6,13 +6,14 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_trig_pkg.sv rtl/ctdc_acq_pkg.sv rtl/ctdc_acq_seg.sv rtl/ctdc_acq_regs_stat.sv ctdc_acq_regs_stat_m64.sv ctdc_acq_m64_formal.sv --top ctdc_acq_m64_formal
+read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_trig_pkg.sv rtl/ctdc_dec_pkg.sv rtl/ctdc_acq_pkg.sv rtl/ctdc_acq_seg.sv rtl/ctdc_acq_regs_stat.sv ctdc_acq_regs_stat_m64.sv ctdc_acq_m64_formal.sv --top ctdc_acq_m64_formal
 prep -top ctdc_acq_m64_formal
 
 [files]
 rtl/include/ctdc_assert.svh ../rtl/include/ctdc_assert.svh
 rtl/ctdc_pkg.sv ../rtl/ctdc_pkg.sv
 rtl/ctdc_trig_pkg.sv ../rtl/ctdc_trig_pkg.sv
+rtl/ctdc_dec_pkg.sv ../rtl/ctdc_dec_pkg.sv
 rtl/ctdc_acq_pkg.sv ../rtl/ctdc_acq_pkg.sv
 rtl/ctdc_acq_seg.sv ../rtl/ctdc_acq_seg.sv
 rtl/ctdc_acq_regs_stat.sv ../rtl/ctdc_acq_regs_stat.sv

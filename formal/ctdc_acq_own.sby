@@ -6,7 +6,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_trig_pkg.sv rtl/ctdc_acq_pkg.sv rtl/ctdc_acq_write.sv rtl/ctdc_acq_seg.sv rtl/ctdc_acq_read.sv ctdc_acq_own_checks.sv ctdc_acq_own_formal.sv --top ctdc_acq_own_formal
+read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_trig_pkg.sv rtl/ctdc_dec_pkg.sv rtl/ctdc_acq_pkg.sv rtl/ctdc_acq_write.sv rtl/ctdc_acq_seg.sv rtl/ctdc_acq_read.sv ctdc_acq_own_checks.sv ctdc_acq_own_formal.sv --top ctdc_acq_own_formal
 flatten
 prep -top ctdc_acq_own_formal
 
@@ -20,6 +20,7 @@ chformal -assert -remove */*_A @proved %d
 rtl/include/ctdc_assert.svh ../rtl/include/ctdc_assert.svh
 rtl/ctdc_pkg.sv ../rtl/ctdc_pkg.sv
 rtl/ctdc_trig_pkg.sv ../rtl/ctdc_trig_pkg.sv
+rtl/ctdc_dec_pkg.sv ../rtl/ctdc_dec_pkg.sv
 rtl/ctdc_acq_pkg.sv ../rtl/ctdc_acq_pkg.sv
 rtl/ctdc_acq_write.sv ../rtl/ctdc_acq_write.sv
 rtl/ctdc_acq_seg.sv ../rtl/ctdc_acq_seg.sv

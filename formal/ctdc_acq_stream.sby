@@ -10,7 +10,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_trig_pkg.sv rtl/ctdc_acq_pkg.sv rtl/ctdc_acq_read.sv ctdc_acq_stream_checks.sv ctdc_acq_stream_formal.sv --top ctdc_acq_stream_formal
+read_slang -I rtl/include rtl/ctdc_pkg.sv rtl/ctdc_trig_pkg.sv rtl/ctdc_dec_pkg.sv rtl/ctdc_acq_pkg.sv rtl/ctdc_acq_read.sv ctdc_acq_stream_checks.sv ctdc_acq_stream_formal.sv --top ctdc_acq_stream_formal
 prep -top ctdc_acq_stream_formal
 
 # The order task proves the packet checks without the tracked word. The data task proves the
@@ -24,6 +24,7 @@ data: chformal -assert -assert2assume */* @track %d
 rtl/include/ctdc_assert.svh ../rtl/include/ctdc_assert.svh
 rtl/ctdc_pkg.sv ../rtl/ctdc_pkg.sv
 rtl/ctdc_trig_pkg.sv ../rtl/ctdc_trig_pkg.sv
+rtl/ctdc_dec_pkg.sv ../rtl/ctdc_dec_pkg.sv
 rtl/ctdc_acq_pkg.sv ../rtl/ctdc_acq_pkg.sv
 rtl/ctdc_acq_read.sv ../rtl/ctdc_acq_read.sv
 ctdc_acq_stream_checks.sv

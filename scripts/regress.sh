@@ -103,6 +103,25 @@ testbench() {
           grep -Eq "parameter int unsigned $param\b" dv/unit/$unit/tb_ctdc_$unit.sv && tb_args+=(-G$param=2)
         done
       fi ;;
+    unit_dec_*)
+      unit=${test#unit_}
+      tb_dir=${test}_$size
+      tb_args=(tb_ctdc_$unit -f dv/unit/$unit/$unit.f)
+      if [ "$size" = small ]; then
+        for param in NumCh NumTdc; do
+          grep -Eq "parameter int unsigned $param\b" dv/unit/$unit/tb_ctdc_$unit.sv && tb_args+=(-G$param=2)
+        done
+      fi ;;
+    dec_*)
+      tb_dir=dec_$size
+      tb_args=(tb_ctdc_dec -GNumCh=4 -GNumTdc=8 -f dv/tb/dec.f)
+      [ "$size" = small ] && tb_args[1]=-GNumCh=2 tb_args[2]=-GNumTdc=2 ;;
+    sys_dec_*)
+      # Crescent-TDC, the decimator and the acquisition controller on one clock.
+      tb_dir=sys_dec_$size
+      tb_args=(tb_ctdc_sys_dec -GNumCh=8 -GNumEng=2 -GAcqCh=4 -f dv/tb/sys_dec.f)
+      [ "$size" = small ] && tb_args[1]=-GNumCh=2 tb_args[2]=-GNumEng=1 tb_args[3]=-GAcqCh=2
+      [ $coverage -eq 1 ] && tb_args+=(dv/tb/ctdc_sys_dec_cov.sv) ;;
     trig_*)
       tb_dir=trig_$size
       tb_args=(tb_ctdc_trig -GNumCh=4 -f rtl/ctdc_trig.f -f dv/tb/trig.f)

@@ -5,6 +5,7 @@
 rtl/ctdc_pkg.sv
 rtl/ctdc_trig_pkg.sv
 rtl/ctdc_trig_recip_pkg.sv
+rtl/ctdc_dec_pkg.sv
 rtl/ctdc_acq_pkg.sv
 rtl/ctdc_rst_sync.sv
 rtl/ctdc_ram_sp.sv

@@ -4,6 +4,7 @@
 +incdir+dv/tests
 -f rtl/ctdc.f
 rtl/ctdc_trig_pkg.sv
+rtl/ctdc_dec_pkg.sv
 rtl/ctdc_acq_pkg.sv
 rtl/ctdc_acq_trig.sv
 rtl/ctdc_acq_delay.sv

@@ -2,6 +2,7 @@
 +incdir+dv/unit
 rtl/ctdc_pkg.sv
 rtl/ctdc_trig_pkg.sv
+rtl/ctdc_dec_pkg.sv
 rtl/ctdc_acq_pkg.sv
 rtl/ctdc_acq_regs_stat.sv
 rtl/ctdc_acq_regs.sv
