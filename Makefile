@@ -54,7 +54,7 @@ lint:
 	verilator --lint-only -Wall $(VLT_WAIVE) -f $(ACQ_F) --top-module $(ACQ_TOP) -GNumCh=2 -GNumTdc=2
 	slang -f $(ACQ_F) --top $(ACQ_TOP) -G NumCh=4 -G NumTdc=8 --error-limit=50 -Weverything
 	slang -f $(ACQ_F) --top $(ACQ_TOP) -G NumCh=2 -G NumTdc=2 --error-limit=50 -Weverything
-	python3 scripts/ctdc_acq_regs_check.py
+	python3 scripts/ctdc_regs_check.py acq
 
 # ELABORATION CHECKS
 elab:

@@ -102,6 +102,11 @@ R0 = s0 >> 5, its lane offset is off = s0 mod 32, and it spans N = REC/32 +
 (off != 0) stored words, the last being R1 = R0 + N - 1 (word numbers are
 cycles, modulo 2^48).
 
+With the acquisition decimator in front of the controller, the words are
+decimated words and the timestamps are on the decimated time base, and DEC
+makes the controller take a cycle without a word as a pause (see Paused
+input).
+
 Acquisition
 -----------
 
@@ -129,13 +134,13 @@ Software sets
 
 * DELAY = Lt - La + 5,
 
-so that the trigger is judged in the writer cycle of its own word. For the
-trigger engine fed with the same words in the same cycles, Lt - La = 15 and
-DELAY = 20. For Crescent-TDC, Lt is 74 plus the insertion offset in whole
-cycles (rounded up), so DELAY = 79 + ceil(O) - La. A larger DELAY makes
-triggers arrive before their words, which the controller accepts too, but a
-trigger judged before the previous record has closed is refused as busy, so
-the dead time grows with the excess.
+so that the trigger is judged in the writer cycle of its own word (see Paused
+input for the rule with the decimator). For the trigger engine fed with the
+same words in the same cycles, Lt - La = 15 and DELAY = 20. For Crescent-TDC,
+Lt is 74 plus the insertion offset in whole cycles (rounded up), so DELAY =
+79 + ceil(O) - La. A larger DELAY makes triggers arrive before their words,
+which the controller accepts too, but a trigger judged before the previous
+record has closed is refused as busy, so the dead time grows with the excess.
 
 Segments
 ~~~~~~~~
@@ -231,6 +236,14 @@ t >= 32 x (R1 + 1) + PRE. The dead time after a record is therefore the rest
 of word R1 after the record's last sample, plus the PRE samples of the next
 pre-window, with no cycle lost at the change of segment.
 
+With paused input (see Paused input) the rule is the same in decimated
+samples, each of which spans D input samples. A trigger in decimated word R1
+is judged no later than the writer cycle in which R1 is written, which is the
+close, so it is busy. A trigger in a later word is judged after the close,
+possibly before its own word is written, and it can be accepted when R0 >= R1 +
+1. The dead time is therefore the rest of word R1 plus PRE decimated samples,
+that is D times as many input samples.
+
 Memory full, done and disable
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -254,6 +267,57 @@ queued, and the readout goes on. ENABLE written high in cycle n starts
 acquisition in cycle n + 2 at the segment after the queued ones, and triggers
 presented in cycle n or later can be accepted. A trigger presented earlier
 began its window arithmetic while ENABLE was clear and is full.
+
+Paused input
+~~~~~~~~~~~~
+
+The acquisition decimator sends at most one word every D = 2^k cycles and
+holds ``adc_valid_i`` low in between. DEC tells the controller so. Software
+sets DEC.MODE and DEC.K equal to the decimator's MODE and K (see Acquisition
+decimator interface, Registers). With DEC.K = 0 the controller works exactly as
+described in the sections above. With DEC.K > 0 a cycle with ``adc_valid_i``
+low is a pause, not a gap:
+
+* W, F and the run number keep their values through a pause.
+* An accepted record is not abandoned by a pause.
+* A valid word is contiguous when its cycle is W + 1 (modulo 2^48), where W is
+  the cycle of the newest valid word before it, whatever cycles came between.
+  The first valid word after reset or after a write of DELAY is not
+  contiguous.
+* A valid word whose cycle is not W + 1 is a jump. It acts as a jump does
+  with DEC.K = 0: F becomes 1, the run changes, and an accepted record is
+  abandoned and counted in BROKEN_COUNT.
+
+The judgement follows the same order. The distance advances by one word for
+each writer cycle from p + 4 to j with a contiguous word, so it stays right
+across pauses, and a trigger is broken (order 4) when one of those cycles holds
+a jump. A pause in the judging cycle leaves W and F as they were, and the
+trigger is judged against them. A record that is accepted in a pause and has
+R1 <= W closes in that cycle.
+
+The contiguous bit is decided as a word enters the delay line, so the words
+that are in the line when DEC is written keep the contiguity of the old
+setting. Every header beat carries the DEC the record was taken under (see
+Readout). DEC is a layout setting, so it cannot change while a record is
+queued or being read.
+
+ENABLE is refused when DEC is not consistent (see Layout settings). In peak
+detect a stored pair of samples is the minimum and the maximum of one span,
+and the decimator maps each trigger to the first sample of its pair, so PRE
+must be even there for a record to hold whole pairs.
+
+The DELAY rule of Delay line holds with the decimator between the ADC and the
+controller, with Lt and La measured at the decimator's inputs. The decimator
+delays words and triggers by the same L_DW = L_DT = 8 cycles, so
+
+* DELAY = Lt - La + 5 for every k, and DELAY = 20 with the trigger engine fed
+  with the same words in the same cycles.
+
+A decimated word leaves the decimator L_DW cycles after the last input word of
+its interval. A trigger in an earlier input word of the interval is therefore
+judged up to D - 1 writer cycles before its own decimated word is written. Its
+distance is then negative, and it is accepted when -SEG_WORDS <= d and no
+earlier condition holds, as any trigger that arrives ahead of its words.
 
 Readout
 -------
@@ -291,6 +355,8 @@ TDATA bits               Field
 [127:124]                0
 [131:128]                channel mask of the packet (bits NumCh and up are 0)
 [145:136]                data beats per channel, REC/32
+[161:160]                DEC.MODE of the record
+[172:168]                DEC.K of the record
 other bits               0
 ======================== ====================================================
 
@@ -323,6 +389,19 @@ reads meet its bank, at most once per channel block. A stretch without writes
 can move such a cycle from the start of a block into it, so only the total is
 bounded.
 
+With paused input (DEC.K = k >= 1) the writer writes at most one word every
+D = 2^k cycles. A write refuses only the request for its own bank in its own
+cycle, and the retry in the next cycle is granted because nothing is written
+then. Two refused requests are therefore at least D cycles apart, with D - 1
+granted ones between them. A packet makes R = M x (REC/32 + (off != 0)) word
+requests, so inside it there are at most
+
+* 1 + M x (off != 0) + ceil(R / (D - 1)) idle cycles with TREADY high.
+
+Note that D is even: once a request has been refused, the reads of a block can
+meet the written bank at every later write, so long packets come close to the
+bound. At k = 1 such a packet takes about twice its number of beats.
+
 Registers
 ---------
 
@@ -349,7 +428,7 @@ Map
 ====== ============== ====== ============= ==========================================================
 Offset Name           Access Reset         Fields
 ====== ============== ====== ============= ==========================================================
-0x000  ID             RO     0x41510100    [31:16] block code 0x4151, [15:8] major 1, [7:0] minor 0
+0x000  ID             RO     0x41510101    [31:16] block code 0x4151, [15:8] major 1, [7:0] minor 1
 0x004  CONFIG         RO     build         [7:0] NumCh, [15:8] NumTdc, [19:16] log2 of words per channel (9)
 0x008  CTRL           RW     0             [0] ENABLE, [1] RD_ENABLE
 0x00C  CMD            WO     0             [0] CLEAR
@@ -363,6 +442,7 @@ Offset Name           Access Reset         Fields
 0x030  DELAY          RW,L   0             [6:0] cycles
 0x034  TRIG_SRC       RW,L   0             [0] TDC, [10:8] CH
 0x038  RD_MASK        RW     all channels  [NumCh-1:0] channels to read out
+0x03C  DEC            RW,L   0             [1:0] MODE (0 sample, 1 peak detect, 2 boxcar, 3 reserved), [12:8] K
 0x040  TAKEN_COUNT    RC     0             records closed
 0x044  READ_COUNT     RC     0             records sent
 0x048  BUSY_COUNT     RC     0             triggers judged busy
@@ -378,8 +458,8 @@ Offset Name           Access Reset         Fields
 Layout settings
 ~~~~~~~~~~~~~~~
 
-The registers marked L (SEG_LOG2, PRE, REC, REC_COUNT, DELAY and TRIG_SRC)
-are the layout settings. A write to one of them is refused with
+The registers marked L (SEG_LOG2, PRE, REC, REC_COUNT, DELAY, TRIG_SRC and
+DEC) are the layout settings. A write to one of them is refused with
 ``pslverr_o`` unless, in cycle n + 1, ENABLE is clear and no segment is
 complete or reading. No queued record is therefore ever read under another
 layout. RD_MASK can be written at any time.
@@ -390,7 +470,9 @@ The set is consistent when
 * 3 <= SEG_LOG2 <= 9,
 * REC is a multiple of 32 and 32 <= REC <= (SEG_WORDS - 1) x 32,
 * PRE <= REC,
-* TRIG_SRC.TDC is clear or TRIG_SRC.CH < NumTdc.
+* TRIG_SRC.TDC is clear or TRIG_SRC.CH < NumTdc,
+* DEC.MODE is not 3, DEC.K <= 16, and DEC.K >= 1 when DEC.MODE is peak detect,
+* PRE is even when DEC.MODE is peak detect.
 
 An inconsistent set refuses the whole CTRL write with ``pslverr_o``, ENABLE and
 RD_ENABLE keep their values, and STATUS.CFG_ERR and IRQ_STATUS.ERROR are set.
@@ -450,6 +532,9 @@ Where requests meet
 -------------------
 
 * A judgement and a close in one cycle: the trigger is busy.
+* A judgement and a pause in one cycle (DEC.K > 0): W and F keep their
+  values and the trigger is judged against them. A set record stays set, so
+  the trigger is busy.
 * A judgement and a gap or jump in one cycle: the gap or jump is part of the
   writer's state after that cycle, so an accepted record of the segment is
   abandoned first and the trigger sees F after the gap (0) or jump (1); its

@@ -24,9 +24,9 @@ p + 1   ``ctdc_acq_trig`` input      ``tp_i`` lanes and the engine record, valid
 p + 2   select                       the chosen trigger (lowest matching TDC lane, or the engine)
 p + 3   window low                   t[31:0] - PRE with its borrow, t[52:32], ENABLE (armed)
 p + 4   ``window_o``                 R0, off, N and the record fields
-p + 5   ``ctdc_acq_write`` distance  (W - R0)[23:0] with borrow, N - 5, run number
-p + 6   saturated distance           (W - R0) as 12 bits, saturated to -1,024 .. 1,023
-p + 7   judgement                    d + 4 and N - 1 - d; outcome, accept and close-at-once
+p + 5   ``ctdc_acq_write`` distance  (W - R0)[23:0] with borrow, advance, N - 1 - advance, run number
+p + 6   saturated distance           (W - R0) as 12 bits, saturated to -1,024 .. 1,023, advance
+p + 7   judgement                    d and N - 1 - d; outcome, accept and close-at-once
 ======= ============================ ==================================================
 
 Word path, counted from the cycle q in which a word is presented:
@@ -34,7 +34,7 @@ Word path, counted from the cycle q in which a word is presented:
 =================== ============================ ==========================================
 Cycle               Register                     Contents
 =================== ============================ ==========================================
-q + 1               ``ctdc_acq_delay`` input     valid, cycle and words; cycle + 1 for the next compare
+q + 1               ``ctdc_acq_delay`` input     valid, cycle and words; successor of the newest valid cycle
 q + 2 + DELAY       writer input                 valid, contiguous, cycle, words (SRAM read data or a register)
 q + 3 + DELAY       memory write                 address and words of the writer's word
 =================== ============================ ==========================================
@@ -45,7 +45,7 @@ Readout, counted from the cycle s in which a packet starts:
 Cycle   Work
 ======= ============================================================
 s       header RAM read at the read index, ``read_start_o``
-s + 1   header data, RD_MASK taken, first word request from the header data
+s + 1   header data, RD_MASK and DEC taken, first word request from the header data
 s + 2   header beat in the output register
 later   word requests while credits last, RAM data a cycle after the grant, rotator, FIFO, output register
 ======= ============================================================
@@ -57,7 +57,7 @@ Unit contracts
 Unit                Inputs                                           Outputs
 =================== ================================================ ==========================================
 ``ctdc_acq_trig``   ``tp_i``, ``trig_i``, layout, ENABLE             ``window_o`` in p + 4
-``ctdc_acq_delay``  ADC ports, DELAY and its load pulse              ``info_o``, ``word_o`` at the writer
+``ctdc_acq_delay``  ADC ports, DELAY and its load pulse, DEC.K       ``info_o``, ``word_o`` at the writer
 ``ctdc_acq_write``  writer input, window, layout, ENABLE, CLEAR,     memory write, header write, ``close_o``,
                     ring state                                       ``event_o`` (one cycle late), ``status_o``
 ``ctdc_acq_seg``    ENABLE, start, CLEAR, close, read start, free    ring state
@@ -89,6 +89,11 @@ The contiguity of a word is decided at the input, before the delay, because
 the line keeps every cycle's entry in order. The previous cycle plus one is
 registered a cycle ahead, so the input stage only compares 48 bits.
 
+With DEC.K > 0 a cycle without a word is a pause. The previous-valid bit and
+the successor are then held through it, so the compare is against the newest
+valid word before the word, however long ago it came. With DEC.K = 0 both
+follow the input register in every cycle.
+
 A free-running 7-bit entry pointer writes the words of each channel into two
 64 x 256 one-port banks, alternating with the pointer's bit 0, and valid,
 contiguous and cycle into one 128-entry register file. An entry written in
@@ -108,22 +113,34 @@ ctdc_acq_write
 
 The writer keeps W (the newest valid cycle), F and a 4-bit run number that
 steps in every cycle without a contiguous word. F is 0 with no segment
-filling, 1 after a jump word, and otherwise counts up to SEG_WORDS.
+filling, 1 after a jump word, and otherwise counts up to SEG_WORDS. With
+DEC.K > 0 a cycle without a valid word is a pause, which keeps W, F, the run
+number and a set record.
 
 Distance. The window register is met with W and the run of the cycle before.
 W - R0 is taken as two 24-bit halves in two stages, and the result is
 saturated to a 12-bit signed value, beyond the reach of every compare. The
-third stage adds the advance of four words and forms N - 1 - d, the words
-still to come up to R1. Four cycles of one run advance W by exactly four
-words, so the distance is right whenever the run number has not changed.
+third stage adds the advance and forms N - 1 - d, the words still to come up
+to R1. The advance is a 2-bit count carried with the trigger. It starts at one
+for the judging cycle's own word and counts the contiguous words of cycles
+p + 4 to p + 6, so the third stage is one add with the contiguous bit of
+p + 6 as its carry, and N - 1 - advance is kept beside it in the same way. A
+run advances W by one word per contiguous word, so the distance is right
+whenever the run number has not changed. With DEC.K = 0 every cycle of a run
+has a contiguous word, so the advance of a trigger that is not broken is
+always four.
 
 Judgement. Every compare runs on registers: d against F before the write, d
 against SEG_WORDS and -SEG_WORDS, and N - 1 - d against 0. The valid and
 contiguous bits of the cycle's own word then pick the result that holds for F
 after the write (0 after a gap, 1 after a jump, F + 1 up to SEG_WORDS
-otherwise). The outcome follows the specification's order in one priority
-chain. Broken is a change of the run number or a cycle without a contiguous
-word, and busy is a set record that is not abandoned in the same cycle.
+otherwise). A pause in the judging cycle leaves the word out of d, so the
+compares for it are taken one word lower on the same registers: d > F for
+early or late, d <= -SEG_WORDS for range, and N - 1 - d < 0 for a close at
+once. The outcome follows the specification's order in one priority chain.
+Broken is a change of the run number or a cycle without a contiguous word
+that is not a pause, and busy is a set record that is not abandoned in the
+same cycle.
 
 Record. An accepted trigger loads a countdown of the words up to R1, which
 every contiguous word decrements, and the record closes when its last word is
@@ -179,7 +196,9 @@ dropped under backpressure. The rotator keeps the previous word and, with off
 set, builds beat k from lanes off to 31 of word k and lanes 0 to off - 1 of
 word k + 1. The block's first word then only loads the previous word. The
 output register takes the header beat or the FIFO head, and it holds while
-TREADY is low. ``read_free_o`` is the acceptance of the last beat.
+TREADY is low. ``read_free_o`` is the acceptance of the last beat. The header beat takes DEC
+from the layout, like the beats per channel, because DEC cannot change while
+a segment is complete or reading.
 
 Measured in the readout's own testbench (``unit_acq_read`` in ``make test``)
 with TREADY high, the idle cycles are 1 (off = 0) or 2 (off not 0) after the
@@ -188,13 +207,20 @@ with off = 0 and one with off set, plus one for the bank phase when the block
 has an odd number of words while the writer writes. From the acceptance of a
 packet's last beat to the next header beat there are two idle cycles.
 
+The same testbench runs a writer that writes one word every D = 2 to 64
+cycles. The measured idle cycles of every packet stay within the interface's
+bound, and some packets reach it for every D. With D = 2 a long packet has
+about one idle cycle per beat, because the reads stay in phase with the
+written bank once they have met it.
+
 ctdc_acq_regs
 -------------
 
 ``ctdc_acq_regs`` decodes the address in the setup cycle's register, holds
 the control and layout registers, applies the layout refusal, the ENABLE
 check and the CLEAR rule in cycle n + 1, and drives the response in cycle
-n + 2. It also holds IRQ_ENABLE. ``ctdc_acq_regs_stat`` holds the counters,
+n + 2. The ENABLE check adds DEC, with ``ctdc_dec_pkg::dec_valid``, and an
+even PRE in peak detect. It also holds IRQ_ENABLE. ``ctdc_acq_regs_stat`` holds the counters,
 the sticky CFG_ERR, the interrupt status and ``irq_o``.
 
 Storage

@@ -1,4 +1,4 @@
-// Delay line against its checker, following one presented word picked freely.
+// Delay line against its checker, following one presented word picked freely, without pauses.
 module ctdc_acq_delay_formal
   import ctdc_pkg::cyc_t;
   import ctdc_trig_pkg::word_t;
@@ -28,6 +28,7 @@ module ctdc_acq_delay_formal
       .adc_word_i  (adc_word_i),
       .delay_i     (delay_i),
       .delay_load_i(delay_load_i),
+      .paused_i    (1'b0),
       .info_o      (info),
       .word_o      (word)
   );
@@ -43,6 +44,7 @@ module ctdc_acq_delay_formal
       .adc_word_i  (adc_word_i),
       .delay_i     (delay_i),
       .delay_load_i(delay_load_i),
+      .paused_i    (1'b0),
       .info_o      (info),
       .word_o      (word),
       .pick_i      (pick_i)

@@ -51,6 +51,7 @@ module ctdc_acq_write_own_checks
     input layout_t       layout_i,
     input seg_status_t   seg_i,
     input logic          clear_i,
+    input stream_info_t  info_i,
     input mem_write_t    mem_write_o,
     input logic          close_o,
     input logic          hdr_we_o,
@@ -122,17 +123,18 @@ module ctdc_acq_write_own_checks
   // flag of this cycle.
   `CTDC_CHECK(RecordBalance_A, open_next == 3'(status_o.rec_set))
 
-  // An accepted record needs at most N - 1 - d <= 2 x SEG_WORDS - 1 more words, and every cycle
-  // without a contiguous word abandons it, so it is set for at most that many cycles.
-  logic [FillW:0] age_q;  // cycles the record has been set before this one
+  // An accepted record needs at most N - 1 - d <= 2 x SEG_WORDS - 1 more words, and every valid
+  // word that is not contiguous abandons it, so it is set for at most that many cycles with a
+  // word. Without pauses every cycle without a word abandons it too.
+  logic [FillW:0] age_q;  // cycles with a word the record has been set before this one
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_q <= '0;
-    end else if (status_o.rec_set) begin
-      age_q <= age_q + 1'b1;
-    end else begin
+    end else if (!status_o.rec_set) begin
       age_q <= '0;
+    end else if (info_i.valid) begin
+      age_q <= age_q + 1'b1;
     end
   end
 

@@ -91,6 +91,8 @@ module ctdc_acq_own_env
       assume (!window_i.valid || !window_i.armed || (enable_2_q && window_i.words == words));
       assume (!info_i.cont || info_i.valid);
       assume (!action || !(action_q || action_2_q));
+      // The proofs cover input without pauses.
+      assume (layout_i.dec == '0);
     end
   end
 
@@ -217,6 +219,7 @@ module ctdc_acq_own_formal
       .layout_i   (layout_i),
       .seg_i      (seg_status),
       .clear_i    (clear_i),
+      .info_i     (info_i),
       .mem_write_o(mem_write),
       .close_o    (close),
       .hdr_we_o   (hdr_we),

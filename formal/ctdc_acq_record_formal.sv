@@ -73,6 +73,7 @@ module ctdc_acq_record_formal
       .layout_i   (layout_i),
       .seg_i      (seg_status),
       .clear_i    (clear_i),
+      .info_i     (info_i),
       .mem_write_o(mem_write),
       .close_o    (close),
       .hdr_we_o   (hdr_we),
@@ -149,8 +150,8 @@ module ctdc_acq_record_formal
   assign num_seg  = num_seg_of(layout_i.seg_log2);
 
   // Words of an armed trigger against SEG_WORDS, through the distance stages. A layout write can
-  // reach a trigger in the second stage, but then ENABLE is clear until after its judgement.
-  localparam int LastOffset = 1 + DistAdvance;  // N - 1 - DistAdvance is carried
+  // reach a trigger in the second stage, but then ENABLE is clear until after its judgement. Each
+  // stage carries N - 1 less its advance.
   localparam int SatLimit = 1 << (DistW - 2);  // d saturates to -SatLimit .. SatLimit - 1
 
   int seg_words;
@@ -159,8 +160,8 @@ module ctdc_acq_record_formal
   int judged_last;  // N - 1
 
   assign seg_words   = 1 << seg_log2_of(layout_i.seg_log2);
-  assign last_a      = int'(u_write.dist_a_last_q) + LastOffset - 1;
-  assign last_b      = int'(u_write.dist_b_last_q) + LastOffset - 1;
+  assign last_a      = int'(u_write.dist_a_last_q) + int'(u_write.dist_a_adv_q);
+  assign last_b      = int'(u_write.dist_b_last_q) + int'(u_write.dist_b_adv_q);
   assign judged_last = int'(u_write.remain_q) + int'(u_write.dist_q);
 
   always_comb begin

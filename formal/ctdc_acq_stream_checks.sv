@@ -29,6 +29,7 @@ module ctdc_acq_delay_checks
     input word_t        [NumCh-1:0]        adc_word_i,
     input delay_t                          delay_i,
     input logic                            delay_load_i,
+    input logic                            paused_i,
     input stream_info_t                    info_o,
     input word_t        [NumCh-1:0]        word_o,
     input logic                            pick_i
@@ -64,25 +65,38 @@ module ctdc_acq_delay_checks
   assign due = since_t'(DelayBase) + since_t'(delay_i);
 
   // PRESENTED WORD
+  // The predecessor is the word of the cycle before, or with paused input the newest valid word
+  // before it, which held_q keeps through the cycles without one.
   logic   prev_valid_q;
   cyc_t   prev_cycle_q;
+  logic   held_valid_q;
+  cyc_t   held_cycle_q;
+  logic   pred_valid;
+  cyc_t   pred_cycle;
   entry_t presented;
+
+  assign pred_valid = prev_valid_q || (paused_i && held_valid_q);
+  assign pred_cycle = prev_valid_q ? prev_cycle_q : held_cycle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_valid_q <= 1'b0;
       prev_cycle_q <= '0;
+      held_valid_q <= 1'b0;
+      held_cycle_q <= '0;
     end else begin
       prev_valid_q <= adc_valid_i;
       prev_cycle_q <= adc_cycle_i;
+      held_valid_q <= pred_valid && !delay_load_i;
+      held_cycle_q <= pred_cycle;
     end
   end
 
-  // The word before a load pulse lies before the run start, so it is no predecessor.
+  // The words before a load pulse lie before the run start, so they are no predecessors.
   always_comb begin
     presented.valid = adc_valid_i;
-    presented.cont  = adc_valid_i && prev_valid_q && !delay_load_i
-                      && adc_cycle_i == prev_cycle_q + cyc_t'(1);
+    presented.cont  = adc_valid_i && pred_valid && !delay_load_i
+                      && adc_cycle_i == pred_cycle + cyc_t'(1);
     presented.cycle = adc_cycle_i;
     presented.word  = adc_word_i;
   end
@@ -317,6 +331,7 @@ module ctdc_acq_read_checks
   addr_t      base_q;
   slot_t      slots_q;
   rec_words_t beats_q;
+  ctdc_dec_pkg::dec_t dec_q;
   mask_t      mask_q;
   lane_t      off_q;
   slot_t      first_q;
@@ -375,6 +390,8 @@ module ctdc_acq_read_checks
     header_beat[HeaderW-1:0]         = header_q;
     header_beat[HdrMaskLsb+:NumCh]   = mask_q;
     header_beat[HdrBeatsLsb+:RecWordsW] = beats_q;
+    header_beat[HdrDecModeLsb+:ctdc_dec_pkg::ModeW] = dec_q.mode;
+    header_beat[HdrDecKLsb+:ctdc_dec_pkg::KW] = dec_q.k;
   end
 
   `CTDC_CHECK(BeatInPacket_A, !axis_tvalid_o || packet_q)
@@ -394,6 +411,7 @@ module ctdc_acq_read_checks
       base_q        <= '0;
       slots_q       <= '0;
       beats_q       <= '0;
+      dec_q         <= '0;
       mask_q        <= '0;
       off_q         <= '0;
       first_q       <= '0;
@@ -413,6 +431,7 @@ module ctdc_acq_read_checks
         slots_q <= slot_t'((1 << layout_i.seg_log2) - 1);
         base_q  <= addr_t'(addr_t'(seg_i.read_idx) << layout_i.seg_log2);
         beats_q <= rec_words_t'(layout_i.rec >> LaneW);
+        dec_q   <= layout_i.dec;
       end
 
       if (head_q) begin

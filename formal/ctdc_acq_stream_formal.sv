@@ -256,6 +256,7 @@ module ctdc_acq_stream_formal
       assert (u_dut.slot_mask_q == u_check.slots_q);
       assert (u_dut.off_q == u_check.off_q);
       assert (!held_q || rec_words_t'(layout_q.rec >> LaneW) == u_check.beats_q);
+      assert (!held_q || layout_q.dec == u_check.dec_q);
       if (held_q) begin
         assert (u_check.beats_q != '0 && 32'(u_check.beats_q) <= 32'(u_check.slots_q));
         assert (u_check.slots_q >= slot_t'(7) && ((u_check.slots_q + 1'b1) & u_check.slots_q) == '0);

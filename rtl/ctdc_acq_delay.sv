@@ -15,6 +15,7 @@ module ctdc_acq_delay
 
     input delay_t delay_i,
     input logic   delay_load_i,
+    input logic   paused_i,
 
     output stream_info_t             info_o,
     output word_t        [NumCh-1:0] word_o
@@ -49,21 +50,29 @@ module ctdc_acq_delay
 
   // CONTIGUITY
   // The successor of the previous word is formed a cycle ahead, so the input stage only compares.
+  // With paused input both are held through the cycles without a word.
   logic         prev_valid_q;
   cyc_t         next_cycle_q;
+  logic         hold_prev;
   stream_info_t in_info;
+
+  assign hold_prev = paused_i && !in_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_valid_q <= 1'b0;
-    end else begin
+    end else if (delay_load_i) begin
       // The word in the input register at a load does not pass, so the next word starts a run.
-      prev_valid_q <= in_valid_q && !delay_load_i;
+      prev_valid_q <= 1'b0;
+    end else if (!hold_prev) begin
+      prev_valid_q <= in_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    next_cycle_q <= in_cycle_q + cyc_t'(1);
+    if (!hold_prev) begin
+      next_cycle_q <= in_cycle_q + cyc_t'(1);
+    end
   end
 
   always_comb begin
@@ -214,8 +223,37 @@ module ctdc_acq_delay
   `CTDC_ASSERT(ReadNotWritten_A, !bypass |-> read_entry != write_entry_q)
   `CTDC_ASSERT(DelayStable_A, $changed(delay_i) |-> $past(delay_load_i))
   `CTDC_ASSERT(NotPrimedAfterLoad_A, $past(delay_load_i) |-> !info_o.valid)
-  `CTDC_ASSERT(ContFollowsCycle_A, info_o.cont |-> $past(info_o.valid) && info_o.cycle == $past
-                                   (info_o.cycle) + cyc_t'(1))
+`ifdef CTDC_ASSERTIONS_ON
+  // Newest valid word at the output, and whether every entry in the line was given its
+  // contiguity without pauses.
+  localparam prime_t SteadyMax = prime_t'(DelayEntries + DelayBase + 1);
+
+  logic   out_seen_q;
+  cyc_t   out_cycle_q;
+  prime_t steady_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_seen_q  <= 1'b0;
+      out_cycle_q <= '0;
+      steady_q    <= '0;
+    end else begin
+      if (info_o.valid) begin
+        out_seen_q  <= 1'b1;
+        out_cycle_q <= info_o.cycle;
+      end
+      if (paused_i) begin
+        steady_q <= '0;
+      end else if (steady_q != SteadyMax) begin
+        steady_q <= steady_q + prime_t'(1);
+      end
+    end
+  end
+
+  `CTDC_ASSERT(ContFollowsNewest_A,
+               info_o.cont |-> out_seen_q && info_o.cycle == out_cycle_q + cyc_t'(1))
+  `CTDC_ASSERT(ContFollowsCycle_A, info_o.cont && steady_q == SteadyMax |-> $past(info_o.valid))
+`endif
 
   `CTDC_COVER(Bypass_C, bypass && info_o.valid)
   `CTDC_COVER(OddDelay_C, odd && info_o.valid)
@@ -223,5 +261,6 @@ module ctdc_acq_delay
   `CTDC_COVER(LongestDelay_C, delay_i == '1 && info_o.valid)
   `CTDC_COVER(LoadWhileRunning_C, delay_load_i && in_valid_q)
   `CTDC_COVER(CycleWrap_C, in_info.cont && in_cycle_q == '0)
+  `CTDC_COVER(ContAfterPause_C, paused_i && in_info.cont && !$past(in_valid_q))
 
 endmodule

@@ -11,6 +11,7 @@ package ctdc_acq_pkg;
   import ctdc_trig_pkg::LaneW;
   import ctdc_trig_pkg::word_t;
   import ctdc_trig_pkg::mode_e;
+  import ctdc_dec_pkg::dec_t;
 
   // BUILD LIMITS
   localparam int unsigned MaxCh = 4;  // ADC channels
@@ -60,7 +61,8 @@ package ctdc_acq_pkg;
   localparam int unsigned TrigWindow = 4;  // R0, off and N in the window register
   localparam int unsigned TrigJudge = 7;
   // d is formed in cycle p + TrigWindow from the writer's W of the cycle before, so the run that
-  // holds the judgement has advanced W by this many words by then.
+  // holds the judgement has advanced W by at most this many words by then, and by exactly this
+  // many without pauses.
   localparam int unsigned DistAdvance = TrigJudge - TrigWindow + 1;
   // A word presented in cycle q is at the writer's input in cycle q + DelayBase + DELAY.
   localparam int unsigned DelayBase = 2;
@@ -74,8 +76,8 @@ package ctdc_acq_pkg;
   localparam int unsigned ApbDataW = ctdc_pkg::ApbDataW;
   localparam int unsigned CountW = 32;
 
-  // ID: block code "AQ", version 1.0
-  localparam logic [ApbDataW-1:0] AcqId = 32'h4151_0100;
+  // ID: block code "AQ", version 1.1
+  localparam logic [ApbDataW-1:0] AcqId = 32'h4151_0101;
 
   // REGISTER MAP
   localparam logic [ApbAddrW-1:0] RegId = 12'h000;
@@ -92,6 +94,7 @@ package ctdc_acq_pkg;
   localparam logic [ApbAddrW-1:0] RegDelay = 12'h030;
   localparam logic [ApbAddrW-1:0] RegTrigSrc = 12'h034;
   localparam logic [ApbAddrW-1:0] RegRdMask = 12'h038;
+  localparam logic [ApbAddrW-1:0] RegDec = 12'h03C;
   localparam logic [ApbAddrW-1:0] RegTakenCount = 12'h040;
   localparam logic [ApbAddrW-1:0] RegReadCount = 12'h044;
   localparam logic [ApbAddrW-1:0] RegBusyCount = 12'h048;
@@ -132,6 +135,10 @@ package ctdc_acq_pkg;
   localparam int unsigned TrigSrcTdcBit = 0;
   localparam int unsigned TrigSrcChLsb = 8;
 
+  // Fields of DEC
+  localparam int unsigned DecModeLsb = 0;
+  localparam int unsigned DecKLsb = 8;
+
   // Reset values of the layout settings
   localparam logic [SegLog2W-1:0] SegLog2Reset = 4'd6;
   localparam logic [LenW-1:0] PreReset = '0;
@@ -164,6 +171,7 @@ package ctdc_acq_pkg;
     delay_t              delay;
     logic                src_tdc;  // trigger source: 0 engine, 1 TDC channel src_ch
     ch_t                 src_ch;
+    dec_t                dec;  // decimator setting, K > 0 makes a cycle without a word a pause
   } layout_t;
 
   // Words at the writer's input, as they left the delay line
@@ -249,9 +257,11 @@ package ctdc_acq_pkg;
 
   localparam int unsigned HeaderW = $bits(header_t);
 
-  // Header beat: the header, the channel mask taken at the beat and the beats per channel
+  // Header beat: the header, the channel mask taken at the beat, the beats per channel and DEC
   localparam int unsigned HdrMaskLsb = 128;
   localparam int unsigned HdrBeatsLsb = 136;
+  localparam int unsigned HdrDecModeLsb = 160;
+  localparam int unsigned HdrDecKLsb = 168;
 
   // Memory write of one cycle: the same address in every channel
   typedef struct packed {

@@ -10,7 +10,7 @@ module ctdc_acq_read
     input logic rst_ni,
 
     // SETTINGS
-    // Only SEG_LOG2 and REC shape the readout.
+    // Only SEG_LOG2, REC and DEC shape the readout.
     // verilator lint_off UNUSEDSIGNAL
     input layout_t            layout_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -138,11 +138,14 @@ module ctdc_acq_read
 
   logic [TdataW-1:0] hdr_beat;
 
+  // DEC, like the beats, cannot change while a segment is complete or reading.
   always_comb begin
-    hdr_beat                      = '0;
-    hdr_beat[HeaderW-1:0]         = header;
-    hdr_beat[HdrMaskLsb+:NumCh]   = packet_mask;
-    hdr_beat[HdrBeatsLsb+:BeatsW] = beats;
+    hdr_beat                                     = '0;
+    hdr_beat[HeaderW-1:0]                        = header;
+    hdr_beat[HdrMaskLsb+:NumCh]                  = packet_mask;
+    hdr_beat[HdrBeatsLsb+:BeatsW]                = beats;
+    hdr_beat[HdrDecModeLsb+:ctdc_dec_pkg::ModeW] = layout_i.dec.mode;
+    hdr_beat[HdrDecKLsb+:ctdc_dec_pkg::KW]       = layout_i.dec.k;
   end
 
   // WORD REQUESTS

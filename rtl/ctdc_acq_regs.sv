@@ -1,5 +1,11 @@
 // APB4 register file of the acquisition-memory controller.
 module ctdc_acq_regs
+  import ctdc_dec_pkg::dec_valid;
+  import ctdc_dec_pkg::DecPeak;
+  import ctdc_dec_pkg::DecSample;
+  import ctdc_dec_pkg::dec_mode_e;
+  import ctdc_dec_pkg::KW;
+  import ctdc_dec_pkg::ModeW;
   import ctdc_acq_pkg::*;
 #(
     parameter int unsigned NumCh  = 4,
@@ -78,6 +84,7 @@ module ctdc_acq_regs
     SelDelay,
     SelTrigSrc,
     SelRdMask,
+    SelDec,
     SelTakenCount,
     SelReadCount,
     SelBusyCount,
@@ -97,7 +104,8 @@ module ctdc_acq_regs
       rec_count: '0,
       delay: '0,
       src_tdc: 1'b0,
-      src_ch: '0
+      src_ch: '0,
+      dec: '{mode: DecSample, k: '0}
   };
 
   function automatic sel_e decode(logic [WordAddrW-1:0] word);
@@ -117,6 +125,7 @@ module ctdc_acq_regs
       RegDelay[ApbAddrW-1:2]:         result = SelDelay;
       RegTrigSrc[ApbAddrW-1:2]:       result = SelTrigSrc;
       RegRdMask[ApbAddrW-1:2]:        result = SelRdMask;
+      RegDec[ApbAddrW-1:2]:           result = SelDec;
       RegTakenCount[ApbAddrW-1:2]:    result = SelTakenCount;
       RegReadCount[ApbAddrW-1:2]:     result = SelReadCount;
       RegBusyCount[ApbAddrW-1:2]:     result = SelBusyCount;
@@ -183,6 +192,7 @@ module ctdc_acq_regs
   logic bad_rec;
   logic bad_pre;
   logic bad_src;
+  logic bad_dec;
   logic consistent;
 
   assign rec_words  = rec_words_t'(layout_q.rec[LenW-1:$clog2(ctdc_trig_pkg::Lanes)]);
@@ -192,10 +202,14 @@ module ctdc_acq_regs
       || (rec_words >> layout_q.seg_log2) != '0;
   assign bad_pre    = layout_q.pre > layout_q.rec;
   assign bad_src    = layout_q.src_tdc && 32'(layout_q.src_ch) >= NumTdc;
-  assign consistent = !(bad_seg || bad_rec || bad_pre || bad_src);
+  // A peak-detect record must start on the first sample of a pair.
+  assign bad_dec    = !dec_valid(layout_q.dec)
+      || (layout_q.dec.mode == DecPeak && layout_q.pre[0]);
+  assign consistent = !(bad_seg || bad_rec || bad_pre || bad_src || bad_dec);
 
   // ACCESS CHECKS
   word_data_t old_word;
+  word_data_t dec_word;
   word_data_t merged;
   logic is_ro;
   logic is_layout;
@@ -209,6 +223,9 @@ module ctdc_acq_regs
   logic error;
   logic wr_ok;
 
+  assign dec_word = (word_data_t'(layout_q.dec.mode) << DecModeLsb)
+      | (word_data_t'(layout_q.dec.k) << DecKLsb);
+
   always_comb begin
     case (sel)
       SelCtrl:      old_word = word_data_t'({rd_enable_q, enable_q});
@@ -220,6 +237,7 @@ module ctdc_acq_regs
       SelDelay:     old_word = word_data_t'(layout_q.delay);
       SelTrigSrc:   old_word = word_data_t'({layout_q.src_ch, 7'd0, layout_q.src_tdc});
       SelRdMask:    old_word = word_data_t'(rd_mask_q);
+      SelDec:       old_word = dec_word;
       default:      old_word = '0;
     endcase
   end
@@ -227,7 +245,7 @@ module ctdc_acq_regs
   assign merged = (old_word & ~wmask) | (req_q.wdata & wmask);
 
   assign is_ro          = sel inside {SelId, SelConfig};
-  assign is_layout      = sel inside {[SelSegLog2 : SelTrigSrc]};
+  assign is_layout      = sel inside {[SelSegLog2 : SelTrigSrc], SelDec};
   assign layout_open    = !enable_q && seg_i.count == '0;
   assign layout_refused = access && req_q.write && is_layout && !layout_open;
   assign enable_rise    = access && req_q.write && sel == SelCtrl && merged[CtrlEnable]
@@ -264,6 +282,10 @@ module ctdc_acq_regs
           layout_d.src_ch  = merged[TrigSrcW-1:TrigSrcChLsb];
         end
         SelRdMask:    rd_mask_d = merged[NumCh-1:0];
+        SelDec: begin
+          layout_d.dec.mode = dec_mode_e'(merged[DecModeLsb+:ModeW]);
+          layout_d.dec.k    = merged[DecKLsb+:KW];
+        end
         default:      ;
       endcase
     end
@@ -332,6 +354,7 @@ module ctdc_acq_regs
       SelDelay:     rdata = word_data_t'(layout_q.delay);
       SelTrigSrc:   rdata = word_data_t'({layout_q.src_ch, 7'd0, layout_q.src_tdc});
       SelRdMask:    rdata = word_data_t'(rd_mask_q);
+      SelDec:       rdata = dec_word;
       default:      rdata = is_count ? counts[count_idx] : '0;
     endcase
   end
@@ -407,6 +430,8 @@ module ctdc_acq_regs
   `CTDC_COVER(RefusedEnableRec_C, enable_refused && bad_rec && !bad_seg)
   `CTDC_COVER(RefusedEnablePre_C, enable_refused && bad_pre)
   `CTDC_COVER(RefusedEnableSrc_C, enable_refused && bad_src)
+  `CTDC_COVER(RefusedEnableDec_C, enable_refused && !dec_valid(layout_q.dec))
+  `CTDC_COVER(RefusedEnablePeakPre_C, enable_refused && bad_dec && dec_valid(layout_q.dec))
   `CTDC_COVER(RefusedLayout_C, layout_refused)
   `CTDC_COVER(RefusedClear_C, clear_refused)
   `CTDC_COVER(AcceptedClear_C, clear_o)

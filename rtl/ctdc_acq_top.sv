@@ -103,6 +103,10 @@ module ctdc_acq_top
   );
 
   // DELAY LINE
+  logic paused;
+
+  assign paused = layout.dec.k != '0;
+
   ctdc_acq_delay #(
       .NumCh(NumCh)
   ) u_delay (
@@ -113,6 +117,7 @@ module ctdc_acq_top
       .adc_word_i  (adc_word_i),
       .delay_i     (layout.delay),
       .delay_load_i(delay_load),
+      .paused_i    (paused),
       .info_o      (info),
       .word_o      (word)
   );

@@ -25,7 +25,7 @@ module ctdc_acq_write
     input window_t                  window_i,
 
     // SETTINGS AND COMMANDS
-    // Only the segment size and PRE are used here.
+    // Only the segment size, PRE and DEC.K are used here.
     // verilator lint_off UNUSEDSIGNAL
     input layout_t     layout_i,
     input seg_status_t seg_i,
@@ -52,6 +52,9 @@ module ctdc_acq_write
   localparam int unsigned SatW = DistW - 1;  // d saturates here, so the advance cannot wrap
   localparam dist_t DistMax = dist_t'((1 << (SatW - 1)) - 1);
   localparam dist_t DistMin = -dist_t'(1 << (SatW - 1));
+  localparam int unsigned AdvW = $clog2(DistAdvance);  // advance before the judging cycle
+
+  typedef logic [AdvW-1:0] adv_t;
 
   // Trigger fields carried from the window register to the judgement
   typedef struct packed {
@@ -121,8 +124,11 @@ module ctdc_acq_write
   end
 
   // STREAM STATE
+  // With paused input a cycle without a word keeps W, F, the run and a set record.
   logic  filling;
   logic  contiguous;
+  logic  pause;
+  logic  run_break;  // the run changes in this cycle
   logic  write;
   cyc_t  newest_q;  // W
   run_t  run_q;
@@ -132,10 +138,16 @@ module ctdc_acq_write
 
   assign filling    = seg_i.filling;
   assign contiguous = info_i.valid && info_i.cont;
+  assign pause      = layout_i.dec.k != '0 && !info_i.valid;
+  assign run_break  = !contiguous && !pause;
   assign write      = filling && info_i.valid;
 
   always_comb begin
-    if (!write) begin
+    if (!filling) begin
+      fill_next = '0;
+    end else if (pause) begin
+      fill_next = fill_q;
+    end else if (!info_i.valid) begin
       fill_next = '0;
     end else if (!info_i.cont) begin
       fill_next = fill_t'(1);
@@ -155,7 +167,7 @@ module ctdc_acq_write
       if (info_i.valid) begin
         newest_q <= info_i.cycle;
       end
-      if (!contiguous) begin
+      if (run_break) begin
         run_q <= run_q + run_t'(1);
       end
       // The next segment starts empty after a close.
@@ -164,13 +176,16 @@ module ctdc_acq_write
   end
 
   // DISTANCE, LOW HALF
-  // d = W - R0 with W of the cycle before the window register, split at the half word.
+  // d = W - R0 with W of the cycle before the window register, split at the half word. The
+  // advance counts the judging cycle's own word and the contiguous words from the window cycle
+  // on, and each stage adds its cycle's contiguous bit as a carry.
   logic               dist_a_valid_q;
   carry_t             dist_a_q;
   logic   [  HalfW:0] dist_a_low_q;  // [HalfW] is the borrow
   logic   [HalfW-1:0] dist_a_newest_q;
   logic   [HalfW-1:0] dist_a_r0_q;
-  dist_t              dist_a_last_q;  // N - 1 - DistAdvance
+  adv_t               dist_a_adv_q;
+  dist_t              dist_a_last_q;  // N - 1 - advance
   carry_t             carry_in;
 
   always_comb begin
@@ -195,6 +210,7 @@ module ctdc_acq_write
       dist_a_low_q    <= '0;
       dist_a_newest_q <= '0;
       dist_a_r0_q     <= '0;
+      dist_a_adv_q    <= '0;
       dist_a_last_q   <= '0;
     end else begin
       dist_a_valid_q  <= window_i.valid;
@@ -202,7 +218,8 @@ module ctdc_acq_write
       dist_a_low_q    <= {1'b0, newest_q[HalfW-1:0]} - {1'b0, window_i.r0[HalfW-1:0]};
       dist_a_newest_q <= newest_q[CycW-1:HalfW];
       dist_a_r0_q     <= window_i.r0[CycW-1:HalfW];
-      dist_a_last_q   <= dist_t'(window_i.words) - dist_t'(1 + DistAdvance);
+      dist_a_adv_q    <= adv_t'(1) + adv_t'(contiguous);
+      dist_a_last_q   <= dist_t'(window_i.words) - dist_t'(2) - dist_t'(contiguous);
     end
   end
 
@@ -210,6 +227,7 @@ module ctdc_acq_write
   logic               dist_b_valid_q;
   carry_t             dist_b_q;
   dist_t              dist_b_sat_q;
+  adv_t               dist_b_adv_q;
   dist_t              dist_b_last_q;
   logic   [HalfW-1:0] dist_high;
   logic   [ CycW-1:0] dist_full;
@@ -235,17 +253,20 @@ module ctdc_acq_write
       dist_b_valid_q <= 1'b0;
       dist_b_q       <= '0;
       dist_b_sat_q   <= '0;
+      dist_b_adv_q   <= '0;
       dist_b_last_q  <= '0;
     end else begin
       dist_b_valid_q <= dist_a_valid_q;
       dist_b_q       <= dist_a_q;
       dist_b_sat_q   <= dist_sat;
-      dist_b_last_q  <= dist_a_last_q;
+      dist_b_adv_q   <= dist_a_adv_q + adv_t'(contiguous);
+      dist_b_last_q  <= dist_a_last_q - dist_t'(contiguous);
     end
   end
 
   // ADVANCED DISTANCE
-  // remain = N - 1 - d after the advance, the words still to come up to R1.
+  // d and remain = N - 1 - d, the words still to come up to R1, as they are after a contiguous
+  // word in the judging cycle.
   logic   judge_valid_q;
   carry_t judge_q;
   dist_t  dist_q;
@@ -260,20 +281,22 @@ module ctdc_acq_write
     end else begin
       judge_valid_q <= dist_b_valid_q;
       judge_q       <= dist_b_q;
-      dist_q        <= dist_b_sat_q + dist_t'(DistAdvance);
-      remain_q      <= dist_b_last_q - dist_b_sat_q;
+      dist_q        <= dist_b_sat_q + dist_t'(dist_b_adv_q) + dist_t'(contiguous);
+      remain_q      <= dist_b_last_q - dist_b_sat_q - dist_t'(contiguous);
     end
   end
 
   // JUDGEMENT
   // W and F are those after this cycle's own word. Each compare works on registers, and the
-  // stream bits of this cycle pick the one that matches F after the write.
+  // stream bits of this cycle pick the one that matches F after the write. A pause leaves its
+  // word out of d, so its compares are those of d - 1.
   logic     rec_set_q;
   logic     abandon;
   logic     abort;
   logic     busy;
   logic     broken;
   logic     below;
+  logic     below_pause;  // d - 1 < -SEG_WORDS
   logic     above_fill;  // d > F before this cycle
   logic     at_seg;  // d >= SEG_WORDS
   dist_t    seg_words_dist;
@@ -281,21 +304,26 @@ module ctdc_acq_write
   logic     saturated;  // F after this cycle is SEG_WORDS
   logic     accept;
   logic     at_once;
+  dist_t    remain;  // N - 1 - d for the judging cycle's word
   outcome_e outcome;
 
   assign abort          = rec_set_q && !enable_i;
-  assign abandon        = rec_set_q && enable_i && !contiguous;
+  assign abandon        = rec_set_q && enable_i && run_break;
   assign busy           = rec_set_q && !abandon;
-  assign broken         = run_q != judge_q.run || !contiguous;
+  assign broken         = run_q != judge_q.run || run_break;
   assign seg_words_dist = dist_t'(seg_words_q);
-  assign below          = dist_q < seg_neg_q;
+  assign below_pause    = dist_q <= seg_neg_q;
+  assign below          = pause ? below_pause : dist_q < seg_neg_q;
   assign above_fill     = dist_q > $signed({2'b00, fill_q});
   assign at_seg         = dist_q >= seg_words_dist;
-  assign saturated      = contiguous && fill_q >= seg_last_q;
-  assign at_once        = remain_q <= dist_t'(0);
+  assign saturated      = pause ? fill_q >= seg_words_q : contiguous && fill_q >= seg_last_q;
+  assign at_once        = pause ? remain_q < dist_t'(0) : remain_q <= dist_t'(0);
+  assign remain         = remain_q + dist_t'(pause);
 
   always_comb begin
-    if (!info_i.valid) begin
+    if (pause) begin
+      reach_fill = above_fill;
+    end else if (!info_i.valid) begin
       reach_fill = !dist_q[DistW-1];
     end else if (!info_i.cont) begin
       reach_fill = dist_q > dist_t'(0);
@@ -362,7 +390,7 @@ module ctdc_acq_write
         rec_set_q <= 1'b1;
       end
       if (accept) begin
-        count_q  <= rec_words_t'($unsigned(remain_q));
+        count_q  <= rec_words_t'($unsigned(remain));
         record_q <= record_in;
       end else if (rec_set_q && contiguous) begin
         count_q <= count_q - rec_words_t'(1);
@@ -472,14 +500,15 @@ module ctdc_acq_write
   `CTDC_ASSERT(JudgeEveryTrigger_A, window_i.valid |-> ##3 judge_valid_q)
   `CTDC_ASSERT(OneEventPerTrigger_A, event_o.judged == $past(judge_valid_q))
   `CTDC_ASSERT(AcceptWithoutRecord_A, accept |-> !rec_set_q)
-  `CTDC_ASSERT(CloseWhileFilling_A, close |-> filling && info_i.valid)
+  `CTDC_ASSERT(CloseWhileFilling_A, close |-> filling && (info_i.valid || pause))
   `CTDC_ASSERT(RecordWhileFilling_A, rec_set_q && enable_i |-> filling)
   `CTDC_ASSERT(RecordCount_A, rec_set_q |-> count_q != '0)
   `CTDC_ASSERT(FillBound_A, fill_q <= seg_words_q)
   `CTDC_ASSERT(OneRecordEvent_A, $onehot0({close, abandon, abort}))
   `CTDC_ASSERT(WriteBank_A, mem_write_o.valid |-> mem_write_o.addr[0] == $past(info_i.cycle[0]))
   `CTDC_ASSERT(WriteInSegment_A, mem_write_o.valid |-> written_seg == $past(seg_i.fill_idx))
-  `CTDC_ASSERT(AcceptRemain_A, accept && !at_once |-> remain_q <= dist_t'(2 * seg_words_q - 1))
+  `CTDC_ASSERT(AcceptRemain_A,
+               accept && !at_once |-> remain > dist_t'(0) && remain <= dist_t'(2 * seg_words_q - 1))
   `CTDC_ASSERT_KNOWN(MemWriteKnown_A, mem_write_o)
   `CTDC_ASSERT_KNOWN(MemDataKnown_A, mem_write_o.valid ? mem_wdata_o : '0)
   `CTDC_ASSERT_KNOWN(HeaderWeKnown_A, hdr_we_o)
@@ -494,5 +523,8 @@ module ctdc_acq_write
   `CTDC_COVER(AcceptAhead_C, accept && dist_q < dist_t'(0))
   `CTDC_COVER(LateAtBoundary_C, judge_valid_q && outcome == OutLate && dist_q == seg_words_dist)
   `CTDC_COVER(Aborted_C, abort)
+  `CTDC_COVER(JudgedInPause_C, judge_valid_q && pause && outcome == OutAccepted)
+  `CTDC_COVER(CloseAtOnceInPause_C, close_once && pause)
+  `CTDC_COVER(RecordThroughPause_C, rec_set_q && pause)
 
 endmodule

@@ -18,6 +18,7 @@
 #define CTDC_ACQ_DELAY_OFFSET           0x030u
 #define CTDC_ACQ_TRIG_SRC_OFFSET        0x034u
 #define CTDC_ACQ_RD_MASK_OFFSET         0x038u
+#define CTDC_ACQ_DEC_OFFSET             0x03Cu
 #define CTDC_ACQ_TAKEN_COUNT_OFFSET     0x040u
 #define CTDC_ACQ_READ_COUNT_OFFSET      0x044u
 #define CTDC_ACQ_BUSY_COUNT_OFFSET      0x048u
@@ -30,7 +31,7 @@
 #define CTDC_ACQ_ABORTED_COUNT_OFFSET   0x064u
 
 /* RESET AND BUILD VALUES */
-#define CTDC_ACQ_ID_VALUE               0x41510100u
+#define CTDC_ACQ_ID_VALUE               0x41510101u
 #define CTDC_ACQ_CTRL_RESET             0x00000000u
 #define CTDC_ACQ_IRQ_ENABLE_RESET       0x00000000u
 #define CTDC_ACQ_SEG_LOG2_RESET         6u
@@ -39,6 +40,7 @@
 #define CTDC_ACQ_REC_COUNT_RESET        0u
 #define CTDC_ACQ_DELAY_RESET            0u
 #define CTDC_ACQ_TRIG_SRC_RESET         0x00000000u
+#define CTDC_ACQ_DEC_RESET              0x00000000u
 /* RD_MASK resets to every channel of the build, (1 << NumCh) - 1. */
 
 /* LIMITS */
@@ -62,7 +64,7 @@
 #define CTDC_ACQ_ID_MAJOR               1u
 #define CTDC_ACQ_ID_MINOR_SHIFT         0u
 #define CTDC_ACQ_ID_MINOR_MASK          0x000000FFu
-#define CTDC_ACQ_ID_MINOR               0u
+#define CTDC_ACQ_ID_MINOR               1u
 
 /* CONFIG */
 #define CTDC_ACQ_CONFIG_NUM_CH_SHIFT    0u
@@ -128,6 +130,17 @@
 #define CTDC_ACQ_TRIG_SRC_TDC_MASK      0x00000001u
 #define CTDC_ACQ_TRIG_SRC_CH_SHIFT      8u
 #define CTDC_ACQ_TRIG_SRC_CH_MASK       0x00000700u
+#define CTDC_ACQ_DEC_MODE_SHIFT         0u
+#define CTDC_ACQ_DEC_MODE_MASK          0x00000003u
+#define CTDC_ACQ_DEC_K_SHIFT            8u
+#define CTDC_ACQ_DEC_K_MASK             0x00001F00u
+
+/* DEC.MODE values, the decimator's MODE (peak detect needs K >= 1 and an even PRE) */
+#define CTDC_ACQ_DEC_MODE_SAMPLE        0u
+#define CTDC_ACQ_DEC_MODE_PEAK          1u
+#define CTDC_ACQ_DEC_MODE_BOXCAR        2u
+#define CTDC_ACQ_DEC_MODE_RESERVED      3u
+#define CTDC_ACQ_DEC_K_MAX              16u
 
 /* RD_MASK */
 #define CTDC_ACQ_RD_MASK_SHIFT          0u
@@ -172,6 +185,10 @@
 #define CTDC_ACQ_HDR_MASK_WIDTH         4u
 #define CTDC_ACQ_HDR_BEATS_LSB          136u
 #define CTDC_ACQ_HDR_BEATS_WIDTH        10u
+#define CTDC_ACQ_HDR_DEC_MODE_LSB       160u
+#define CTDC_ACQ_HDR_DEC_MODE_WIDTH     2u
+#define CTDC_ACQ_HDR_DEC_K_LSB          168u
+#define CTDC_ACQ_HDR_DEC_K_WIDTH        5u
 
 /* TUSER */
 #define CTDC_ACQ_TUSER_HEADER_MASK      0x1u

@@ -43,9 +43,10 @@ package ctdc_acq_ref_pkg;
   localparam logic [11:0] AddrDelay = 12'h030;
   localparam logic [11:0] AddrTrigSrc = 12'h034;
   localparam logic [11:0] AddrRdMask = 12'h038;
+  localparam logic [11:0] AddrDec = 12'h03C;
   localparam logic [11:0] AddrCounters = 12'h040;  // TAKEN_COUNT, then one word per counter
 
-  localparam logic [31:0] AcqId = 32'h4151_0100;
+  localparam logic [31:0] AcqId = 32'h4151_0101;
 
   // CTRL, CMD, STATUS AND IRQ BITS
   localparam int unsigned CtrlEnable = 0;
@@ -63,6 +64,14 @@ package ctdc_acq_ref_pkg;
   localparam int unsigned IrqDone = 1;
   localparam int unsigned IrqFull = 2;
   localparam int unsigned IrqError = 3;
+
+  // DEC
+  localparam int unsigned DecModeLsb = 0;
+  localparam int unsigned DecKLsb = 8;
+  localparam logic [1:0] DecSample = 2'd0;
+  localparam logic [1:0] DecPeak = 2'd1;
+  localparam logic [1:0] DecReserved = 2'd3;
+  localparam int unsigned DecKMax = 16;
 
   // COUNTERS
   typedef enum int {
@@ -138,6 +147,8 @@ package ctdc_acq_ref_pkg;
     int unsigned     seg;
     int unsigned     seg_words;
     logic [15:0]     seq;
+    logic [1:0]      dec_mode;  // DEC the record was taken under
+    logic [4:0]      dec_k;
   } rec_t;
 
   typedef struct {
@@ -198,8 +209,9 @@ package ctdc_acq_ref_pkg;
   endfunction
 
   function automatic string rec_text(rec_t r);
-    return $sformatf("seq %0d seg %0d R0 %012h off %0d N %0d closed %0d (%s)", r.seq, r.seg, r.r0,
-                     r.off, r.words, r.closed, trig_text(r.trig));
+    return $sformatf("seq %0d seg %0d R0 %012h off %0d N %0d DEC %0d/%0d closed %0d (%s)", r.seq,
+                     r.seg, r.r0, r.off, r.words, r.dec_mode, r.dec_k, r.closed,
+                     trig_text(r.trig));
   endfunction
 
   // PACKET
@@ -222,6 +234,8 @@ package ctdc_acq_ref_pkg;
     end
     h[131:128] = 4'(mask);
     h[145:136] = 10'(r.beats);
+    h[161:160] = r.dec_mode;
+    h[172:168] = r.dec_k;
     return h;
   endfunction
 
@@ -283,6 +297,8 @@ package ctdc_acq_ref_pkg;
     bit              trig_tdc;
     logic [2:0]      trig_ch;
     logic [MaxCh-1:0] rd_mask;
+    logic [1:0]      dec_mode;
+    logic [4:0]      dec_k;
     logic [3:0]      irq_enable;
     logic [3:0]      irq_status;
     bit              cfg_err;
@@ -311,6 +327,7 @@ package ctdc_acq_ref_pkg;
     longint unsigned w;
     bit              prev_valid;
     longint unsigned prev_cycle;
+    bit              have_newest;  // a valid word since reset or the last DELAY write
     bit              written;  // a word has been written since reset
     bit              written_phase;  // parity of writer cycle minus word cycle of the last one
     bit              rec_set;
@@ -323,6 +340,7 @@ package ctdc_acq_ref_pkg;
     longint          phase_log[$];  // writer cycles of a break in the bank alternation
     longint          write_first[$];  // stretches of writer cycles with a word written
     longint          write_last[$];
+    longint          write_log[$];  // writer cycles with a word written
 
     // Segments
     int unsigned     head;
@@ -381,6 +399,8 @@ package ctdc_acq_ref_pkg;
       trig_tdc = 1'b0;
       trig_ch = '0;
       rd_mask = MaxCh'((1 << num_ch) - 1);
+      dec_mode = DecSample;
+      dec_k = '0;
       irq_enable = '0;
       irq_status = '0;
       cfg_err = 1'b0;
@@ -405,6 +425,7 @@ package ctdc_acq_ref_pkg;
       w = 0;
       prev_valid = 1'b0;
       prev_cycle = 0;
+      have_newest = 1'b0;
       written = 1'b0;
       written_phase = 1'b0;
       rec_set = 1'b0;
@@ -415,6 +436,7 @@ package ctdc_acq_ref_pkg;
       phase_log.delete();
       write_first.delete();
       write_last.delete();
+      write_log.delete();
       head = 0;
       queued = 0;
       reading = 1'b0;
@@ -454,6 +476,8 @@ package ctdc_acq_ref_pkg;
       if (rec % Lanes != 0 || rec < Lanes || rec > (sw - 1) * Lanes) return 1'b0;
       if (pre > rec) return 1'b0;
       if (trig_tdc && trig_ch >= num_tdc) return 1'b0;
+      if (dec_mode == DecReserved || dec_k > DecKMax) return 1'b0;
+      if (dec_mode == DecPeak && (dec_k == 0 || pre[0])) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -508,6 +532,7 @@ package ctdc_acq_ref_pkg;
         AddrDelay:     value = {25'd0, delay};
         AddrTrigSrc:   value = {21'd0, trig_ch, 7'd0, trig_tdc};
         AddrRdMask:    value = 32'(rd_mask);
+        AddrDec:       value = {19'd0, dec_k, 6'd0, dec_mode};
         default: begin
           if (word >= AddrCounters && word < AddrCounters + 4 * NumCnt) begin
             value = 32'(counter[(word-AddrCounters)/4]);
@@ -548,7 +573,7 @@ package ctdc_acq_ref_pkg;
           return 1'b0;
         end
         AddrStatus, AddrIrqStatus, AddrIrqEnable, AddrRdMask: return 1'b0;
-        AddrSegLog2, AddrPre, AddrRec, AddrRecCount, AddrDelay, AddrTrigSrc:
+        AddrSegLog2, AddrPre, AddrRec, AddrRecCount, AddrDelay, AddrTrigSrc, AddrDec:
         return enable || queued != 0;
         default: begin
           if (word >= AddrCounters && word < AddrCounters + 4 * NumCnt) return 1'b0;
@@ -612,6 +637,7 @@ package ctdc_acq_ref_pkg;
             delay = x.wdata[6:0];
             foreach (line[key]) if (key > cycle) stale.push_back(key);
             foreach (stale[i]) line.delete(stale[i]);
+            have_newest = 1'b0;
           end
         end
         AddrTrigSrc: begin
@@ -620,6 +646,11 @@ package ctdc_acq_ref_pkg;
           trig_ch = v[10:8];
         end
         AddrRdMask: if (x.strb[0]) rd_mask = x.wdata[MaxCh-1:0] & MaxCh'((1 << num_ch) - 1);
+        AddrDec: begin
+          v = merge({19'd0, dec_k, 6'd0, dec_mode}, x.wdata, x.strb);
+          dec_mode = v[DecModeLsb+:2];
+          dec_k = v[DecKLsb+:5];
+        end
         default: ;
       endcase
     endfunction
@@ -765,6 +796,8 @@ package ctdc_acq_ref_pkg;
       r.seg = fill_seg;
       r.seg_words = seg_words();
       r.seq = '0;
+      r.dec_mode = dec_mode;
+      r.dec_k = dec_k;
       return r;
     endfunction
 
@@ -878,23 +911,32 @@ package ctdc_acq_ref_pkg;
     endfunction
 
     // WRITER
+    // With DEC.K above 0 a cycle without a word is a pause, which keeps W, F, the run and a set
+    // record. A word then continues the run when its cycle follows W.
+    function automatic bit paused_input();
+      return dec_k != 0;
+    endfunction
+
     function automatic void writer(longint e, output bit closed_now);
       bit              valid;
       longint unsigned wc;
       bit              contiguous;
+      bit              pause;
       int unsigned     sw;
       closed_now = 1'b0;
       sw = seg_words();
       valid = line.exists(e);
       wc = valid ? line[e] : 0;
       if (valid) line.delete(e);
-      contiguous = valid && prev_valid && wc == ((prev_cycle + 1) & CycMask);
-      break_ring[e%History] = !contiguous;
+      pause = !valid && paused_input();
+      if (paused_input()) contiguous = valid && have_newest && wc == ((prev_cycle + 1) & CycMask);
+      else contiguous = valid && prev_valid && wc == ((prev_cycle + 1) & CycMask);
+      break_ring[e%History] = !contiguous && !pause;
 
       if (valid) w = wc;
 
       if (filling) begin
-        if (rec_set && !contiguous) begin
+        if (rec_set && !contiguous && !pause) begin
           rec_set = 1'b0;
           abandons++;
           inc_now[CntBroken]++;
@@ -907,6 +949,8 @@ package ctdc_acq_ref_pkg;
           if (written && written_phase != 1'((e - wc) & 1)) phase_log.push_back(e);
           written = 1'b1;
           written_phase = 1'((e - wc) & 1);
+          write_log.push_back(e);
+          if (write_log.size() > 16384) void'(write_log.pop_front());
           if (write_last.size() != 0 && write_last[$] == e - 1) begin
             write_last[$] = e;
           end else begin
@@ -914,9 +958,9 @@ package ctdc_acq_ref_pkg;
             write_last.push_back(e);
           end
         end
-        if (!valid) f = 0;
-        else if (contiguous) f = (f + 1 < sw) ? f + 1 : sw;
-        else f = 1;
+        if (contiguous) f = (f + 1 < sw) ? f + 1 : sw;
+        else if (valid) f = 1;
+        else if (!pause) f = 0;
         if (rec_set && contiguous && wc == cur.r1) begin
           close_record(e);
           closed_now = 1'b1;
@@ -925,7 +969,10 @@ package ctdc_acq_ref_pkg;
         f = 0;
       end
       prev_valid = valid;
-      if (valid) prev_cycle = wc;
+      if (valid) begin
+        prev_cycle = wc;
+        have_newest = 1'b1;
+      end
     endfunction
 
     // STEP OF CYCLE e
@@ -1046,6 +1093,23 @@ package ctdc_acq_ref_pkg;
       end
       foreach (write_first[i]) if (write_first[i] <= last && write_last[i] >= first) return 1'b1;
       return 1'b0;
+    endfunction
+
+    // Fewest cycles between two writes from first to last, 0 with fewer than two writes
+    function automatic longint write_spacing(longint first, longint last);
+      longint spacing;
+      longint prev;
+      while (write_log.size() != 0 && write_log[0] < first - 10000) void'(write_log.pop_front());
+      spacing = 0;
+      prev = -1;
+      foreach (write_log[i]) begin
+        if (write_log[i] < first || write_log[i] > last) continue;
+        if (prev >= 0 && (spacing == 0 || write_log[i] - prev < spacing)) begin
+          spacing = write_log[i] - prev;
+        end
+        prev = write_log[i];
+      end
+      return spacing;
     endfunction
 
     function automatic string phase_text(longint first, longint last);

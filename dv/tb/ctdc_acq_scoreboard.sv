@@ -88,6 +88,8 @@ module ctdc_acq_scoreboard
   int unsigned     stat_total_max = 0;  // idle cycles of one packet
   int unsigned     stat_bound_min = 0;  // bound of that packet
   longint unsigned stat_moves = 0;  // bank alternation breaks inside the packets
+  longint unsigned stat_paused = 0;  // packets read with DEC.K above 0
+  longint unsigned stat_paused_near = 0;  // of those, packets within one cycle of the bound
 
   initial begin
     model = new(NumCh, NumTdc);
@@ -109,6 +111,8 @@ module ctdc_acq_scoreboard
     stat_total_max = 0;
     stat_bound_min = 0;
     stat_moves = 0;
+    stat_paused = 0;
+    stat_paused_near = 0;
   endfunction
 
   function automatic string histogram(int kind);
@@ -122,9 +126,9 @@ module ctdc_acq_scoreboard
 
   function automatic string stats_text();
     return $sformatf(
-        "%0d packets with TREADY high (%0d with no word written); idle cycles:packets after the header%s, between blocks%s, inside blocks%s; at most %0d in one packet (bound %0d); %0d bank alternation breaks",
-        stat_packets, stat_stopped, histogram(KindHeader), histogram(KindBlock),
-        histogram(KindWithin), stat_total_max, stat_bound_min, stat_moves);
+        "%0d packets with TREADY high (%0d with no word written, %0d with paused input, %0d of them within a cycle of the bound); idle cycles:packets after the header%s, between blocks%s, inside blocks%s; at most %0d in one packet (bound %0d); %0d bank alternation breaks",
+        stat_packets, stat_stopped, stat_paused, stat_paused_near, histogram(KindHeader),
+        histogram(KindBlock), histogram(KindWithin), stat_total_max, stat_bound_min, stat_moves);
   endfunction
 
   // RESET
@@ -151,12 +155,31 @@ module ctdc_acq_scoreboard
   // With TREADY high throughout, the idle cycles of a packet are bounded in all, and with no
   // word written they are exact: 1 or 2 after the header and 0 or 1 between blocks, for off 0
   // or not.
+  // With paused input two refused reads are as far apart as two writes. The bound takes the
+  // smaller of D and the fewest cycles between two writes of the packet, so a test that pauses
+  // for less than D - 1 cycles is still bounded. With two adjacent writes it falls back to the
+  // bound of a writer that writes in every cycle.
+  function automatic int unsigned paused_bound(longint e, int unsigned channels,
+                                               int unsigned moves, output longint spacing);
+    longint      apart;
+    int unsigned requests;
+    int unsigned extra;
+    apart = longint'(1) << model.dec_k;
+    spacing = model.write_spacing(pkt_header - 4, e);
+    if (spacing != 0 && spacing < apart) apart = spacing;
+    if (apart < 2) return 3 + 2 * (channels - 1) + moves;
+    extra = (pkt_rec.off != 0) ? 1 : 0;
+    requests = channels * (pkt_rec.beats + extra);
+    return 1 + channels * extra + int'((longint'(requests) + apart - 2) / (apart - 1));
+  endfunction
+
   function automatic void packet_done(longint e);
     int unsigned total;
     int unsigned channels;
     int unsigned moves;
     int unsigned bound;
     int unsigned want;
+    longint      spacing;
     bit          stopped;
     string       text;
     records++;
@@ -170,7 +193,14 @@ module ctdc_acq_scoreboard
     channels = $countones(pkt_mask);
     moves = model.phase_moves(pkt_header - 4, e);
     stopped = !model.writes_within(pkt_header - 4, e);
-    bound = (channels == 0) ? 0 : 3 + 2 * (channels - 1) + moves;
+    spacing = 0;
+    if (channels == 0) bound = 0;
+    else if (model.dec_k != 0) bound = paused_bound(e, channels, moves, spacing);
+    else bound = 3 + 2 * (channels - 1) + moves;
+    if (model.dec_k != 0) begin
+      stat_paused++;
+      if (channels != 0 && total + 1 >= bound) stat_paused_near++;
+    end
     stat_packets++;
     if (stopped) stat_stopped++;
     stat_moves += moves;
@@ -182,7 +212,11 @@ module ctdc_acq_scoreboard
       stat_idle[pkt_kind[i]][(pkt_idle[i] < Bins) ? pkt_idle[i] : Bins - 1]++;
       if (pkt_idle[i] > stat_max[pkt_kind[i]]) stat_max[pkt_kind[i]] = pkt_idle[i];
     end
-    if (total > bound) begin
+    if (total > bound && model.dec_k != 0) begin
+      fail($sformatf(
+           "packet seq %0d from cycle %0d, %0d channels, off %0d, DEC.K %0d, writes %0d apart: %0d idle cycles, at most %0d",
+           pkt_rec.seq, pkt_header, channels, pkt_rec.off, model.dec_k, spacing, total, bound));
+    end else if (total > bound) begin
       fail($sformatf(
            "packet seq %0d from cycle %0d, %0d channels: %0d idle cycles, at most %0d with %0d bank alternation breaks",
            pkt_rec.seq, pkt_header, channels, total, bound, moves));

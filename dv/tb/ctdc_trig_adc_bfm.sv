@@ -46,6 +46,9 @@ module ctdc_trig_adc_bfm
   real noise_spare[NumCh];
   int dump_fd = 0;
   bit pattern_on = 1'b0;  // samples from pattern_value() instead of the waveforms
+  int unsigned every = 1;  // one word presented every this many cycles
+  int unsigned wait_left = 0;  // cycles without a word before the next one
+  int unsigned pause_extra[longint unsigned];  // further cycles without a word before a word
 
   initial begin
     adc_valid_o = 1'b0;
@@ -267,6 +270,33 @@ module ctdc_trig_adc_bfm
     return (base_cycle_q + next_index) & CycleMask;
   endfunction
 
+  // PAUSED WORDS
+  // Words as the decimator sends them: the next word in the coming cycle, then one word each
+  // given number of cycles, with adc_valid_o low and the last word held in between. A pace of
+  // 1 is the plain stream.
+  function automatic void pace(int unsigned cycles);
+    every = (cycles == 0) ? 1 : cycles;
+    wait_left = 0;
+    pause_extra.delete();
+  endfunction
+
+  // The word with this cycle comes the given number of cycles later than its pace.
+  function automatic void pause(longint unsigned word_cycle, int unsigned cycles);
+    if (cycles != 0) pause_extra[word_cycle & CycleMask] = cycles;
+  endfunction
+
+  function automatic void pause_clear();
+    pause_extra.delete();
+  endfunction
+
+  // Cycles before the next word is presented, 0 when it is presented in the coming cycle
+  function automatic int unsigned next_wait();
+    longint unsigned cycle;
+    cycle = (base_cycle_q + next_index) & CycleMask;
+    if (wait_left == 0 && pause_extra.exists(cycle)) return pause_extra[cycle];
+    return wait_left;
+  endfunction
+
   // GAPS
   function automatic void gap(longint unsigned first_cycle, int unsigned count);
     gap_t entry;
@@ -352,28 +382,38 @@ module ctdc_trig_adc_bfm
     string                               line;
     if (started) begin
       cycle = (base_cycle_q + next_index) & CycleMask;
-      valid = !in_gap(cycle);
-      for (int ch = 0; ch < NumCh; ch++) begin
-        prune(ch, now_fs() - HistoryWords * TRefFs);
-        for (int lane = 0; lane < Lanes; lane++) begin
-          word[ch][lane] = draw(ch, index_time(next_index, lane));
-          if (pattern_on) word[ch][lane] = pattern_value((cycle << LaneW) + lane, ch);
-        end
+      if (wait_left == 0 && pause_extra.exists(cycle)) begin
+        wait_left = pause_extra[cycle];
+        pause_extra.delete(cycle);
       end
-      adc_valid_o <= valid;
-      adc_cycle_o <= cyc_t'(cycle);
-      adc_word_o  <= word;
-      if (dump_fd != 0) begin
-        line = $sformatf("w %012h %0d", cycle, valid);
+      if (wait_left != 0) begin
+        wait_left--;
+        adc_valid_o <= 1'b0;
+      end else begin
+        valid = !in_gap(cycle);
         for (int ch = 0; ch < NumCh; ch++) begin
+          prune(ch, now_fs() - HistoryWords * TRefFs);
           for (int lane = 0; lane < Lanes; lane++) begin
-            text_order[(Lanes-1-lane)*SampleW+:SampleW] = word[ch][lane];
+            word[ch][lane] = draw(ch, index_time(next_index, lane));
+            if (pattern_on) word[ch][lane] = pattern_value((cycle << LaneW) + lane, ch);
           end
-          line = {line, $sformatf(" %064h", text_order)};
         end
-        $fwrite(dump_fd, "%s\n", line);
+        adc_valid_o <= valid;
+        adc_cycle_o <= cyc_t'(cycle);
+        adc_word_o  <= word;
+        if (dump_fd != 0) begin
+          line = $sformatf("w %012h %0d", cycle, valid);
+          for (int ch = 0; ch < NumCh; ch++) begin
+            for (int lane = 0; lane < Lanes; lane++) begin
+              text_order[(Lanes-1-lane)*SampleW+:SampleW] = word[ch][lane];
+            end
+            line = {line, $sformatf(" %064h", text_order)};
+          end
+          $fwrite(dump_fd, "%s\n", line);
+        end
+        next_index++;
+        wait_left = every - 1;
       end
-      next_index++;
     end
   end
 

@@ -232,6 +232,8 @@ module tb_ctdc_acq
   longint          align_cycle = 0;  // testbench cycle that presents align_base
   longint unsigned align_base = 0;
   bit              adc_running = 1'b0;
+  int unsigned     adc_every = 1;  // cycles from one word to the next
+  int unsigned     adc_pauses[longint unsigned];  // further cycles before a word, as given to u_adc
   int unsigned     min_records = 1;  // packets the test must see checked
   int unsigned     min_responses = 1;
 
@@ -345,22 +347,71 @@ module tb_ctdc_acq
     u_adc.gap(first, count);
   endfunction
 
-  // The next word presented carries new_cycle.
+  // The next word presented carries new_cycle. Pauses not yet taken are dropped.
   task automatic adc_jump(longint unsigned new_cycle);
     @(posedge clk);
     #(TRefFs / 8);
+    u_adc.pause_clear();
+    adc_pauses.delete();
     u_adc.jump(new_cycle);
-    align_cycle = cyc;
+    align_cycle = cyc + longint'(u_adc.next_wait());
     align_base  = new_cycle & CycleMask;
   endtask
 
-  function automatic longint present_cycle(longint unsigned adc_cycle_value);
-    return align_cycle + longint'((adc_cycle_value - align_base) & CycleMask);
+  // PAUSED WORDS
+  // From the word presented in the coming cycle on, one word every `every` cycles.
+  task automatic adc_pace(int unsigned every);
+    @(posedge clk);
+    #(TRefFs / 8);
+    u_adc.pace(every);
+    adc_pauses.delete();
+    adc_every   = (every == 0) ? 1 : every;
+    align_cycle = cyc;
+    align_base  = u_adc.next_cycle();
+  endtask
+
+  // The word with this cycle, not yet presented, comes that many cycles after its pace.
+  function automatic void adc_pause(longint unsigned word, int unsigned cycles);
+    if (cycles == 0) return;
+    adc_pauses[word & CycleMask] = cycles;
+    u_adc.pause(word, cycles);
   endfunction
 
-  // Adc cycle of the word presented in testbench cycle c
+  function automatic longint present_cycle(longint unsigned adc_cycle_value);
+    longint offset;
+    longint q;
+    if (adc_every == 1 && adc_pauses.size() == 0) begin
+      return align_cycle + longint'((adc_cycle_value - align_base) & CycleMask);
+    end
+    offset = signed_cyc(adc_cycle_value - align_base);
+    q = align_cycle + offset * adc_every;
+    foreach (adc_pauses[word]) begin
+      longint at;
+      at = signed_cyc(word - align_base);
+      if (at > 0 && at <= offset) q += adc_pauses[word];
+    end
+    return q;
+  endfunction
+
+  // Adc cycle of the word presented in testbench cycle c, or with paused words of the first
+  // word presented in cycle c or later
   function automatic longint unsigned word_at(longint c);
-    return (align_base + longint'(c - align_cycle)) & CycleMask;
+    longint offset;
+    if (adc_every == 1 && adc_pauses.size() == 0) begin
+      return (align_base + longint'(c - align_cycle)) & CycleMask;
+    end
+    offset = (c - align_cycle + adc_every - 1) / adc_every;
+    if (c < align_cycle) offset = -((align_cycle - c) / adc_every);
+    while (present_cycle(align_base + offset - 1) >= c) offset--;
+    return (align_base + offset) & CycleMask;
+  endfunction
+
+  // Newest word presented in cycle c or before
+  function automatic longint unsigned word_by(longint c);
+    longint unsigned word;
+    word = word_at(c);
+    if (present_cycle(word) > c) word = (word - 1) & CycleMask;
+    return word;
   endfunction
 
   // Adc cycle of a word not yet presented, whether or not the edge that starts the current
@@ -450,6 +501,7 @@ module tb_ctdc_acq
   `include "ctdc_acq_tests_corner.svh"
   `include "ctdc_acq_tests_review.svh"
   `include "ctdc_acq_tests_system.svh"
+  `include "ctdc_acq_tests_dec.svh"
 
   function automatic void tb_finish();
     int unsigned total;
@@ -507,6 +559,9 @@ module tb_ctdc_acq
 `endif
 `ifdef CTDC_ACQ_SYSTEM_TESTS
     if (!found) run_system_test(test_name, found);
+`endif
+`ifdef CTDC_ACQ_DEC_TESTS
+    if (!found) run_dec_test(test_name, found);
 `endif
     if (!found) tb_error($sformatf("unknown test %s", test_name));
     wait_cycles(3);

@@ -4,7 +4,7 @@
 // Every read below is also compared with the model by the scoreboard. The checks written here
 // use values typed from the register map.
 
-localparam int unsigned AcqRwRegs = 9;
+localparam int unsigned AcqRwRegs = 10;
 
 // Read-write registers: address, reset value and field bits
 function automatic void acq_rw_reg(int index, output logic [11:0] addr,
@@ -20,6 +20,7 @@ function automatic void acq_rw_reg(int index, output logic [11:0] addr,
     5: {addr, reset_value, fields} = {12'h030, 32'h0000_0000, 32'h0000_007F};
     6: {addr, reset_value, fields} = {12'h034, 32'h0000_0000, 32'h0000_0701};
     7: {addr, reset_value, fields} = {12'h038, all_ch, all_ch};
+    8: {addr, reset_value, fields} = {12'h03C, 32'h0000_0000, 32'h0000_1F03};
     default: {addr, reset_value, fields} = {12'h008, 32'h0000_0000, 32'h0000_0003};
   endcase
 endfunction
@@ -107,7 +108,7 @@ task automatic regs_test();
   wait_cycles(4);
 
   // Reset values
-  read_expect("ID", AddrId, 32'h4151_0100);
+  read_expect("ID", AddrId, 32'h4151_0101);
   read_expect("CONFIG", AddrConfig, {12'd0, 4'd9, 8'(NumTdc), 8'(NumCh)});
   read_expect("CMD", AddrCmd, 32'h0);
   read_expect("STATUS", AddrStatus, 32'h0);
@@ -124,9 +125,9 @@ task automatic regs_test();
   // Read-only and unmapped addresses
   reg_write(AddrId, 32'hFFFF_FFFF, '1, 1'b1);
   reg_write(AddrConfig, 32'h0, '1, 1'b1);
-  read_expect("ID after a write", AddrId, 32'h4151_0100);
+  read_expect("ID after a write", AddrId, 32'h4151_0101);
   read_expect("CONFIG after a write", AddrConfig, {12'd0, 4'd9, 8'(NumTdc), 8'(NumCh)});
-  unmapped = '{12'h01C, 12'h03C, 12'h068, 12'h06C, 12'h070, 12'h0FC, 12'h100, 12'h800, 12'hFFC};
+  unmapped = '{12'h01C, 12'h068, 12'h06C, 12'h070, 12'h0FC, 12'h100, 12'h800, 12'hFFC};
   for (int i = 0; i < 6; i++) unmapped.push_back(12'h068 + 4 * ($urandom % 998));
   foreach (unmapped[i]) begin
     reg_read(unmapped[i], data, 1'b1);
@@ -156,6 +157,7 @@ task automatic regs_test();
   reg_write(AddrCtrl, 32'h3, 4'b1110);
   read_expect("CTRL after an unstrobed write", AddrCtrl, 32'h0);
   reg_write(AddrIrqEnable, 32'h0);
+  reg_write(AddrDec, 32'h0);
 
   // Layout checks of ENABLE, each rule at and beyond its limit
   try_layout(2, 0, 32, 1'b0, 0);
@@ -297,6 +299,7 @@ task automatic reset_test();
     reg_write(AddrIrqEnable, 32'hF);
     rec = 32 * (2 + $urandom % 6);
     set_layout(5, $urandom % (rec + 1), rec, 0, BfmDelay);
+    reg_write(AddrDec, 32'h0000_0002);  // boxcar at k 0, so the headers carry a mode
     set_ready(100);
     ctrl(1'b1, 1'b1);
     wait_cycles(60);
@@ -321,7 +324,7 @@ task automatic reset_test();
       0: begin
         tb_reset(2 + $urandom % 4);
         reg_read(AddrId, data);
-        if (data !== 32'h4151_0100) tb_error($sformatf("ID 0x%08h in cycle 0", data));
+        if (data !== 32'h4151_0101) tb_error($sformatf("ID 0x%08h in cycle 0", data));
       end
       1: begin
         // access phase in progress when the reset falls
@@ -332,7 +335,7 @@ task automatic reset_test();
           end
           tb_reset(2 + $urandom % 4);
         join
-        if (data !== 32'h4151_0100 || err) begin
+        if (data !== 32'h4151_0101 || err) begin
           tb_error($sformatf("ID 0x%08h, PSLVERR %0d across the reset", data, err));
         end
       end
@@ -359,6 +362,7 @@ task automatic reset_test();
     read_expect("IRQ_STATUS after reset", AddrIrqStatus, 32'h0);
     read_expect("SEG_LOG2 after reset", AddrSegLog2, 32'h6);
     read_expect("DELAY after reset", AddrDelay, 32'h0);
+    read_expect("DEC after reset", AddrDec, 32'h0);
     for (int i = 0; i < NumCnt; i++) begin
       read_expect($sformatf("counter 0x%03h after reset", AddrCounters + 4 * i),
                   AddrCounters + 4 * i, 32'h0);

@@ -22,6 +22,7 @@ module tb_ctdc_acq_delay;
   word_t        [  WideCh-1:0] adc_word;
   delay_t                      delay;
   logic                        delay_load;
+  logic                        paused;
   stream_info_t                wide_info;
   word_t        [  WideCh-1:0] wide_word;
   stream_info_t                narrow_info;
@@ -42,6 +43,7 @@ module tb_ctdc_acq_delay;
       .adc_word_i  (adc_word),
       .delay_i     (delay),
       .delay_load_i(delay_load),
+      .paused_i    (paused),
       .info_o      (wide_info),
       .word_o      (wide_word)
   );
@@ -56,6 +58,7 @@ module tb_ctdc_acq_delay;
       .adc_word_i  (adc_word[NarrowCh-1:0]),
       .delay_i     (delay),
       .delay_load_i(delay_load),
+      .paused_i    (paused),
       .info_o      (narrow_info),
       .word_o      (narrow_word)
   );
@@ -76,11 +79,16 @@ module tb_ctdc_acq_delay;
 
   // REFERENCE MODEL
   // Every presented word by its cycle number since reset, and the first cycle whose words pass.
+  // A word's contiguity is decided as it is presented: its predecessor is the word of the cycle
+  // before, or with paused input the newest valid word since the run start.
   logic               hist_valid                                          [ HistDepth];
+  logic               hist_cont                                           [ HistDepth];
   cyc_t               hist_cycle                                          [ HistDepth];
   word_t [WideCh-1:0] hist_word                                           [ HistDepth];
   int                 now;
   int                 start;
+  bit                 held_valid;  // newest valid word since the run start, before this cycle
+  cyc_t               held_cycle;
 
   // COUNTS
   int                 errors;
@@ -90,6 +98,10 @@ module tb_ctdc_acq_delay;
   int                 primed_out;  // valid words held back by the priming
   int                 class_valid                                         [NumClasses];
   int                 wrap_cont;
+  int                 pause_cont;  // contiguous after a pause
+  int                 pause_jump;  // not contiguous after a pause
+  int                 pause_lengths                                       [     8];
+  int                 mode_changes;  // paused input switched with words in the line
   int                 loads_running;
   int                 resets;
   int                 cycle;
@@ -143,8 +155,14 @@ module tb_ctdc_acq_delay;
       prev_slot = (q + HistDepth - 1) % HistDepth;
       expected.valid = hist_valid[slot];
       expected.cycle = hist_cycle[slot];
-      expected.cont  = hist_valid[slot] && q - 1 >= start && hist_valid[prev_slot]
-          && hist_cycle[slot] == hist_cycle[prev_slot] + cyc_t'(1);
+      expected.cont  = hist_cont[slot];
+      if (paused && hist_valid[slot] && q - 1 >= start && !hist_valid[prev_slot]) begin
+        if (hist_cont[slot]) begin
+          pause_cont++;
+        end else begin
+          pause_jump++;
+        end
+      end
     end else if (q >= 0 && hist_valid[q%HistDepth]) begin
       primed_out++;
     end
@@ -191,6 +209,13 @@ module tb_ctdc_acq_delay;
   endtask
 
   // STIMULUS
+  // Paced patterns send one word every D cycles, as the decimator does, with longer pauses,
+  // shorter ones and jumps mixed in.
+  bit paced;
+  int pace;
+  int pace_left;
+  int pause_left;
+  int pause_run;  // cycles since the last valid word
   int valid_percent;
   int jump_percent;
   int wild_percent;  // jumps to any cycle
@@ -212,6 +237,10 @@ module tb_ctdc_acq_delay;
     endcase
     jump_percent = chance(50) ? 0 : rnd_range(1, 10);
     wild_percent = rnd_range(0, 50);
+    paced        = paused && chance(80);
+    pace         = 1 << rnd_range(1, 6);
+    pace_left    = 0;
+    pause_left   = 0;
     if (chance(30)) begin
       next_cycle = cyc_t'(0) - cyc_t'(rnd_range(1, 100));
     end
@@ -219,8 +248,26 @@ module tb_ctdc_acq_delay;
 
   // Presents one word, with gaps and jumps drawn from the pattern.
   task automatic present_word();
-    adc_valid = chance(valid_percent);
-    if (chance(jump_percent)) begin
+    if (paced) begin
+      if (pause_left > 0) begin
+        pause_left--;
+        adc_valid = 1'b0;
+      end else if (pace_left > 0) begin
+        pace_left--;
+        adc_valid = 1'b0;
+      end else begin
+        adc_valid = 1'b1;
+        pace_left = pace - 1;
+        if (chance(10)) begin
+          // Every length from 1 to D - 1 and beyond
+          pace_left  = rnd_range(0, pace - 1);
+          pause_left = chance(50) ? 0 : rnd_range(1, 3 * pace);
+        end
+      end
+    end else begin
+      adc_valid = chance(valid_percent);
+    end
+    if (adc_valid && chance(jump_percent)) begin
       if (chance(wild_percent)) begin
         next_cycle = rnd_cycle();
       end else if (chance(30)) begin
@@ -232,17 +279,37 @@ module tb_ctdc_acq_delay;
         next_cycle = next_cycle - cyc_t'(rnd_range(1, 9));
       end
     end
-    adc_cycle  = next_cycle;
-    next_cycle = next_cycle + cyc_t'(1);
-    adc_word   = {rnd_word(), rnd_word(), rnd_word(), rnd_word()};
+    // With paused input the word numbers step by one per valid word.
+    adc_cycle = adc_valid || !paced ? next_cycle : rnd_cycle();
+    if (adc_valid || !paced) begin
+      next_cycle = next_cycle + cyc_t'(1);
+    end
+    adc_word = {rnd_word(), rnd_word(), rnd_word(), rnd_word()};
   endtask
 
   task automatic record_word();
-    int slot;
-    slot             = now % HistDepth;
+    int   slot;
+    int   prev_slot;
+    bit   pred_valid;
+    cyc_t pred_cycle;
+    slot       = now % HistDepth;
+    prev_slot  = (now + HistDepth - 1) % HistDepth;
+    pred_valid = held_valid && paused;
+    pred_cycle = held_cycle;
+    if (now - 1 >= start && hist_valid[prev_slot]) begin
+      pred_valid = 1'b1;
+      pred_cycle = hist_cycle[prev_slot];
+    end
     hist_valid[slot] = adc_valid;
     hist_cycle[slot] = adc_cycle;
     hist_word[slot]  = adc_word;
+    hist_cont[slot]  = adc_valid && pred_valid && !delay_load && adc_cycle == pred_cycle + cyc_t'(1);
+    held_valid       = pred_valid && !delay_load;
+    held_cycle       = pred_cycle;
+    if (paused && adc_valid && pred_valid) begin
+      pause_lengths[pause_run > 7 ? 7 : pause_run]++;
+    end
+    pause_run = adc_valid ? 0 : pause_run + 1;
   endtask
 
   task automatic reset_duts(bit keep_delay);
@@ -262,9 +329,11 @@ module tb_ctdc_acq_delay;
     end
 
     // The cycle in which the reset is released is cycle 0.
-    rst_n = 1'b1;
-    now   = 0;
-    start = 0;
+    rst_n      = 1'b1;
+    now        = 0;
+    start      = 0;
+    held_valid = 1'b0;
+    pause_run  = 0;
     resets++;
   endtask
 
@@ -313,6 +382,13 @@ module tb_ctdc_acq_delay;
     checked_gap   = 0;
     primed_out    = 0;
     wrap_cont     = 0;
+    pause_cont    = 0;
+    pause_jump    = 0;
+    mode_changes  = 0;
+    paused        = 1'b0;
+    held_valid    = 1'b0;
+    pause_run     = 0;
+    foreach (pause_lengths[k]) pause_lengths[k] = 0;
     loads_running = 0;
     resets        = 0;
     apply_delay   = 1'b0;
@@ -341,6 +417,11 @@ module tb_ctdc_acq_delay;
         end
       end
       klass = order[epoch%NumClasses];
+      // Paused input in two epochs of three, switched without a load in some
+      if (paused != (epoch % 3 != 0)) begin
+        mode_changes++;
+      end
+      paused = epoch % 3 != 0;
       draw_pattern();
 
       // A reset keeps DELAY in some epochs, so the priming runs with every class.
@@ -369,6 +450,17 @@ module tb_ctdc_acq_delay;
         class_valid[5], class_valid[6], class_valid[7]);
     $display("held back by priming %0d, loads with words running %0d, resets %0d", primed_out,
              loads_running, resets);
+    $display("paused input: %0d contiguous and %0d jumps after a pause, %0d switches", pause_cont,
+             pause_jump, mode_changes);
+    $display("words after 0 .. 7 or more cycles without one, paused: %0d %0d %0d %0d %0d %0d %0d %0d",
+             pause_lengths[0], pause_lengths[1], pause_lengths[2], pause_lengths[3],
+             pause_lengths[4], pause_lengths[5], pause_lengths[6], pause_lengths[7]);
+    foreach (pause_lengths[k]) begin
+      if (pause_lengths[k] == 0) begin
+        $display("no paused word after %0d cycles without one", k);
+        errors++;
+      end
+    end
     foreach (class_valid[k]) begin
       if (class_valid[k] == 0) begin
         $display("no valid word checked for delay class %0d", k);
@@ -376,7 +468,7 @@ module tb_ctdc_acq_delay;
       end
     end
     if (checked_cont == 0 || wrap_cont == 0 || primed_out == 0 || loads_running == 0
-        || resets < 2) begin
+        || resets < 2 || pause_cont == 0 || pause_jump == 0 || mode_changes < 4) begin
       $display("stimulus missed a corner case");
       errors++;
     end

@@ -104,7 +104,8 @@ module tb_ctdc_acq_read #(
     WrEvery,
     WrGaps,
     WrStopped,
-    WrMixed
+    WrMixed,
+    WrPaced
   } writer_mode_e;
 
   writer_mode_e writer_mode;
@@ -113,6 +114,9 @@ module tb_ctdc_acq_read #(
   logic [47:0]  writer_cycle;
   int           close_percent_x10;  // close chance per cycle in tenths of a percent
   bit           closing_allowed;
+  int           pace;  // paced writer: one word every pace cycles
+  int           pace_left;
+  int           paced_turn;
 
   // STREAM STIMULUS
   typedef enum int {
@@ -184,6 +188,15 @@ module tb_ctdc_acq_read #(
   int total_bound_checked;
   int total_idle_max_excess;  // largest total idle minus 3 + 2 x (channels - 1), any writer
 
+  // Paced writer figures, by log2 of the pace: packets, refused requests and the largest idle
+  // count against the bound 1 + M x (off != 0) + ceil(R / (D - 1))
+  int paced_packets[7];
+  int paced_refused[7];
+  int paced_idle_max[7];
+  int paced_bound_gap_min[7];  // smallest bound minus idle
+  int paced_beats_max[7];  // data beats of the packet with the largest idle count
+  int pkt_retries_at_start;
+
   function automatic void fail(string message);
     errors++;
     if (errors <= int'(MaxErrors)) begin
@@ -201,6 +214,8 @@ module tb_ctdc_acq_read #(
     beat[127:0]   = sent;
     beat[131:128] = 4'(mask);
     beat[145:136] = 10'(beats);
+    beat[161:160] = layout.dec.mode;
+    beat[172:168] = layout.dec.k;
     return beat;
   endfunction
 
@@ -281,6 +296,29 @@ module tb_ctdc_acq_read #(
       fail($sformatf("packet idle %0d above %0d (%0d channels, %0d writer events)", total, bound,
                      pkt_channels, events));
     end
+
+    // Paced writer: every write refuses at most one request, and refusals are D cycles apart.
+    if (writer_mode == WrPaced && pkt_channels > 0) begin
+      int log2_pace;
+      int requests;
+      int paced_bound;
+      log2_pace   = $clog2(pace);
+      requests    = pkt_channels * (beats + shifted);
+      paced_bound = 1 + pkt_channels * shifted + (requests + pace - 2) / (pace - 1);
+      paced_packets[log2_pace]++;
+      paced_refused[log2_pace] += retries - pkt_retries_at_start;
+      if (total > paced_bound) begin
+        fail($sformatf("paced packet idle %0d above %0d (D %0d, %0d channels, %0d beats, off %0d)",
+                       total, paced_bound, pace, pkt_channels, beats, pkt_off));
+      end
+      if (total > paced_idle_max[log2_pace]) begin
+        paced_idle_max[log2_pace]  = total;
+        paced_beats_max[log2_pace] = pkt_channels * beats;
+      end
+      if (paced_bound - total < paced_bound_gap_min[log2_pace]) begin
+        paced_bound_gap_min[log2_pace] = paced_bound - total;
+      end
+    end
     if (pkt_channels == 0 || events != 0) begin
       return;
     end
@@ -357,20 +395,32 @@ module tb_ctdc_acq_read #(
     layout.pre       = 14'(rnd_range(0, beats * 32));
     layout.rec_count = rnd();
     layout.delay     = 7'(rnd());
+    layout.dec.mode  = ctdc_dec_pkg::dec_mode_e'(rnd());
+    layout.dec.k     = ctdc_dec_pkg::k_t'(rnd());
   endtask
 
   task automatic draw_traffic();
-    case (rnd_range(0, 5))
+    case (rnd_range(0, 7))
       0, 1: writer_mode = WrEvery;
       2: writer_mode = WrGaps;
       3: writer_mode = WrStopped;
-      default: writer_mode = WrMixed;
+      4, 5: writer_mode = WrMixed;
+      default: writer_mode = WrPaced;
     endcase
     case (rnd_range(0, 5))
       0, 1, 2: ready_mode = ReadyHigh;
       3, 4: ready_mode = ReadyRandom;
       default: ready_mode = ReadyLong;
     endcase
+    // The paced phases take every D in turn, mostly with TREADY high to measure them.
+    if (writer_mode == WrPaced) begin
+      pace       = 1 << (1 + paced_turn % 6);
+      paced_turn = paced_turn + 1;
+      if (chance(70)) begin
+        ready_mode = ReadyHigh;
+      end
+    end
+    pace_left = rnd_range(0, pace - 1);
     ready_percent     = rnd_range(10, 95);
     enable_percent    = chance(70) ? 100 : rnd_range(50, 99);
     mask_mode         = rnd_range(0, 2);
@@ -388,6 +438,14 @@ module tb_ctdc_acq_read #(
       WrStopped: begin
         valid = 1'b0;
         writer_cycle++;
+      end
+      WrPaced: begin
+        // Word numbers step by one per word, so the written bank alternates per write.
+        valid     = pace_left == 0;
+        pace_left = valid ? pace - 1 : pace_left - 1;
+        if (valid) begin
+          writer_cycle++;
+        end
       end
       default: begin
         valid = !chance(writer_mode == WrGaps ? 25 : 5);
@@ -584,6 +642,7 @@ module tb_ctdc_acq_read #(
       pkt_ready_high      = 1'b1;
       pkt_events_at_start = events_total;
       pkt_writes_at_start = writes_total;
+      pkt_retries_at_start = retries;
       accept_cycles.delete();
     end
     if (busy && !start_q && cycle == start_cycle + 1) begin
@@ -691,7 +750,8 @@ module tb_ctdc_acq_read #(
       ready_percent = 70;
     end
     waited = 0;
-    while ((count != 0 || busy) && waited < int'(DrainLimit)) begin
+    // A close of the last cycle is counted at the next edge, so it holds the drain too.
+    while ((count != 0 || busy || close_q) && waited < int'(DrainLimit)) begin
       step_cycle();
       waited++;
     end
@@ -731,6 +791,15 @@ module tb_ctdc_acq_read #(
     ready_level           = 1'b0;
     writer_cycle          = {rnd(), rnd()};
     foreach (off_seen[i]) off_seen[i] = 0;
+    pace       = 2;
+    paced_turn = 0;
+    for (int k = 0; k < 7; k++) begin
+      paced_packets[k]       = 0;
+      paced_refused[k]       = 0;
+      paced_idle_max[k]      = -1;
+      paced_bound_gap_min[k] = 1000;
+      paced_beats_max[k]     = 0;
+    end
     for (int w = 0; w < 2; w++) begin
       inblock_idle_max[w] = -1;
       for (int s = 0; s < 2; s++) begin
@@ -787,6 +856,19 @@ module tb_ctdc_acq_read #(
     end
     drain();
 
+    // Paced writer with TREADY high and the stream open, one phase for each D
+    for (int k = 1; k <= 6; k++) begin
+      draw_layout();
+      draw_traffic();
+      writer_mode     = WrPaced;
+      pace            = 1 << k;
+      ready_mode      = ReadyHigh;
+      enable_percent  = 100;
+      closing_allowed = 1'b1;
+      repeat (rnd_range(3000, 6000)) step_cycle();
+      drain();
+    end
+
     // FIGURES
     $display("packets %0d, beats %0d, refused reads %0d, cycles with TVALID waiting %0d", packets,
              beats_checked, retries, stall_cycles);
@@ -814,6 +896,15 @@ module tb_ctdc_acq_read #(
              between_min, between_max);
     $display("largest packet idle above 3 + 2 x (channels - 1), any writer: %0d",
              total_idle_max_excess);
+    $display("paced writer, D: packets, refused requests, largest idle (its data beats), least");
+    $display("  margin to 1 + M x (off != 0) + ceil(R / (D - 1)):");
+    for (int k = 1; k < 7; k++) begin
+      $display("  %2d: %0d, %0d, %0d (%0d), %0d", 1 << k, paced_packets[k], paced_refused[k],
+               paced_idle_max[k], paced_beats_max[k], paced_bound_gap_min[k]);
+      if (paced_packets[k] == 0 || paced_refused[k] == 0) begin
+        fail($sformatf("no measured paced packet with refused requests for D = %0d", 1 << k));
+      end
+    end
 
     // Every case must have been reached.
     for (int o = 0; o < 32; o++) begin

@@ -153,7 +153,7 @@ module tb_ctdc_acq_regs #(
 
   // SEQUENCES
   task automatic reset_values();
-    expect_read(RegId, 32'h4151_0100);
+    expect_read(RegId, 32'h4151_0101);
     expect_read(RegConfig, ConfigValue);
     expect_read(RegCtrl, 0);
     expect_read(RegCmd, 0);
@@ -167,6 +167,7 @@ module tb_ctdc_acq_regs #(
     expect_read(RegDelay, 0);
     expect_read(RegTrigSrc, 0);
     expect_read(RegRdMask, MaskAll);
+    expect_read(RegDec, 0);
     for (int a = 'h40; a <= 'h64; a += 4) begin
       expect_read(12'(a), 0);
     end
@@ -175,13 +176,13 @@ module tb_ctdc_acq_regs #(
 
   task automatic map_errors();
     expect_read(12'h01C, 0, 1'b1);
-    expect_read(12'h03C, 0, 1'b1);
+    expect_read(12'h06C, 0, 1'b1);
     expect_read(12'h068, 0, 1'b1);
     expect_read(12'hFFC, 0, 1'b1);
     expect_write(RegId, 32'h1234, 1'b1);
     expect_write(RegConfig, 32'h1234, 1'b1);
     expect_write(12'h070, 32'h1234, 1'b1);
-    expect_read(RegId, 32'h4151_0100);
+    expect_read(RegId, 32'h4151_0101);
   endtask
 
   task automatic layout_writes();
@@ -207,6 +208,17 @@ module tb_ctdc_acq_regs #(
     expect_read(RegRdMask, 0);
     expect_write(RegRdMask, 32'hFFFF_FFFF);
     expect_read(RegRdMask, MaskAll);
+    expect_write(RegDec, 32'hFFFF_FFFF);
+    expect_read(RegDec, 32'h0000_1F03);
+    check(layout.dec.mode == ctdc_dec_pkg::DecReserved && layout.dec.k == 5'h1F,
+          "DEC not on layout_o");
+    expect_write(RegDec, 32'h0000_0A02, 1'b0, 4'b0010);
+    expect_read(RegDec, 32'h0000_0A03);
+    expect_write(RegDec, 32'h0000_0001, 1'b0, 4'b0001);
+    expect_read(RegDec, 32'h0000_0A01);
+    check(layout.dec.mode == ctdc_dec_pkg::DecPeak && layout.dec.k == 5'd10,
+          "DEC fields on layout_o");
+    expect_write(RegDec, 32'h0);
 
     // Refused while a segment is queued
     seg.count  = 1;
@@ -214,6 +226,8 @@ module tb_ctdc_acq_regs #(
     expect_write(RegPre, 32'h20, 1'b1);
     expect_write(RegDelay, 32'h3, 1'b1);
     check(!load_seen, "delay_load_o on a refused write");
+    expect_write(RegDec, 32'h0000_0102, 1'b1);
+    expect_read(RegDec, 0);
     expect_read(RegPre, 32'h40);
     expect_write(RegRdMask, 32'h1);
     expect_read(RegRdMask, 1);
@@ -252,11 +266,25 @@ module tb_ctdc_acq_regs #(
     if (NumTdc < 8) begin
       refused_enable(RegTrigSrc, 32'h1 | (NumTdc << 8), 0);
     end
+    // DEC: reserved mode, K above 16, peak detect with K = 0 or an odd PRE
+    refused_enable(RegDec, 32'h0000_0003, 0);
+    refused_enable(RegDec, 32'h0000_1100, 0);
+    refused_enable(RegDec, 32'h0000_1102, 0);
+    refused_enable(RegDec, 32'h0000_0001, 0);
+    expect_write(RegDec, 32'h0000_0101);
+    refused_enable(RegPre, 65, 64);
+    expect_write(RegDec, 32'h0000_0100);
+    expect_write(RegPre, 65);
+    expect_write(RegCtrl, 32'h1);
+    check(start_seen, "start_o refused with an odd PRE in sample mode");
+    expect_write(RegCtrl, 32'h0);
+    expect_write(RegPre, 64);
 
     // Limits that pass
     expect_write(RegRec, 63 * 32);
     expect_write(RegPre, 63 * 32);
     expect_write(RegTrigSrc, 32'h1 | ((NumTdc - 1) << 8));
+    expect_write(RegDec, 32'h0000_1001);
     expect_write(RegCtrl, 32'h1);
     check(start_seen, "start_o missing in cycle n + 1");
     check(enable, "enable_o after ENABLE");
@@ -266,6 +294,10 @@ module tb_ctdc_acq_regs #(
     // Locked while enabled, ENABLE written again starts nothing
     expect_write(RegRec, 32, 1'b1);
     expect_write(RegSegLog2, 3, 1'b1);
+    expect_write(RegDec, 32'h0000_0102, 1'b1);
+    expect_read(RegDec, 32'h0000_1001);
+    check(layout.dec.mode == ctdc_dec_pkg::DecPeak && layout.dec.k == 5'd16,
+          "DEC of the enabled layout");
     expect_write(RegCtrl, 32'h3);
     check(!start_seen, "start_o on a CTRL write with ENABLE already set");
     expect_read(RegCtrl, 3);
@@ -548,7 +580,7 @@ module tb_ctdc_acq_regs #(
     check(!pready, "pready_o in cycle 1");
     idle(1);
     #1;
-    check(pready && prdata == 32'h4151_0100, "first access after reset not answered in cycle 2");
+    check(pready && prdata == 32'h4151_0101, "first access after reset not answered in cycle 2");
     idle(1);
     psel    = 1'b0;
     penable = 1'b0;

@@ -132,6 +132,11 @@ module tb_ctdc_acq_write #(
   int unsigned read_pm;  // readout takes a queued segment
   int          read_hold_max;  // cycles a packet stays in flight
   bit          rd_hold;  // readout starts no packet
+  // Paused input: DEC.K = dec_k > 0 and one word every D = 2^dec_k cycles, with shorter and
+  // longer pauses mixed in
+  int          dec_k;
+  int unsigned short_pm;  // a pause shorter than D - 1
+  int unsigned long_pm;  // a pause longer than D - 1
 
   // STREAM
   typedef struct {
@@ -144,18 +149,37 @@ module tb_ctdc_acq_write #(
   longint unsigned src_cycle;  // cycle of the next valid item
   bit              gen_prev_valid;
   longint unsigned gen_prev_cycle;
+  bit              gen_paused;  // DEC.K > 0 when the item reaches the writer
   int              gap_left;
 
   function automatic item_t gen_item();
     item_t it;
-    if (gap_left == 0 && chance_pm(gap_pm)) begin
-      gap_left = chance_pm(600) ? 1 : rnd_range(2, 6);
+    int    pace;
+    pace = 1 << dec_k;
+    if (gen_paused) begin
+      // A word, then a pause of D - 1 cycles, or a shorter or longer one
+      it.valid = gap_left == 0;
+      if (gap_left > 0) begin
+        gap_left--;
+      end else if (chance_pm(short_pm)) begin
+        gap_left = rnd_range(0, pace - 2);
+      end else if (chance_pm(long_pm)) begin
+        gap_left = rnd_range(pace, 4 * pace);
+      end else begin
+        gap_left = pace - 1;
+      end
+    end else begin
+      if (gap_left == 0 && chance_pm(gap_pm)) begin
+        gap_left = chance_pm(600) ? 1 : rnd_range(2, 6);
+      end
+      it.valid = gap_left == 0;
+      if (gap_left > 0) begin
+        gap_left--;
+        src_cycle = (src_cycle + 1) & CycMask;
+      end
     end
-    if (gap_left > 0) begin
-      gap_left--;
-      it.valid  = 1'b0;
-      it.cycle  = rnd64() & CycMask;
-      src_cycle = (src_cycle + 1) & CycMask;
+    if (!it.valid) begin
+      it.cycle = rnd64() & CycMask;
     end else begin
       if (chance_pm(jump_pm)) begin
         case (rnd_range(
@@ -168,12 +192,14 @@ module tb_ctdc_acq_write #(
           default: src_cycle = rnd64() & CycMask;
         endcase
       end
-      it.valid  = 1'b1;
       it.cycle  = src_cycle;
       src_cycle = (src_cycle + 1) & CycMask;
     end
+    // With paused input the predecessor is the newest valid word, however long ago.
     it.cont = it.valid && gen_prev_valid && it.cycle == ((gen_prev_cycle + 1) & CycMask);
-    gen_prev_valid = it.valid;
+    if (it.valid || !gen_paused) begin
+      gen_prev_valid = it.valid;
+    end
     if (it.valid) begin
       gen_prev_cycle = it.cycle;
     end
@@ -185,7 +211,8 @@ module tb_ctdc_acq_write #(
   // close by the word R1, abandon, abort, the ring of segments, done and full.
   typedef struct {
     int              window_cycle;  // cycle the window register holds it, p + 4
-    bit              broken;        // a cycle from p + 4 on had no contiguous word
+    bit              broken;        // a cycle from p + 4 on had no contiguous word, nor a pause
+    int              advance;       // contiguous words from p + 4 on
     bit              ovf;
     bit              armed;
     longint unsigned r0;
@@ -219,6 +246,8 @@ module tb_ctdc_acq_write #(
   int              m_num_seg;
   int              m_pre_words;
   longint unsigned m_rec_count;
+  int              m_dec_k;
+  int              m_pause_run;  // cycles without a word since the newest one, paused input
 
   // Registered outputs expected in the next cycle
   bit              exp_write;
@@ -280,6 +309,7 @@ module tb_ctdc_acq_write #(
   function automatic void model_cycle(item_t it, bit en, bit clr, bit st, bit rstart, bit rfree);
     bit              filling;
     bit              contig;
+    bit              pause;
     bit              rec_before;
     bit              close_now;
     bit              abandon;
@@ -296,6 +326,7 @@ module tb_ctdc_acq_write #(
 
     filling = m_filling(en);
     contig  = it.valid && it.cont;
+    pause   = m_dec_k != 0 && !it.valid;
 
     // Registered outputs of the previous cycle
     checks++;
@@ -368,14 +399,18 @@ module tb_ctdc_acq_write #(
     abort          = 1'b0;
     fill_before    = m_fill;
     if (filling) begin
-      if (!it.valid) begin
+      if (pause) begin
+        if (m_rec_set) begin
+          hit("paused_record_kept");
+        end
+      end else if (!it.valid) begin
         m_fill = 0;
       end else if (!it.cont) begin
         m_fill = 1;
       end else if (m_fill < m_seg_words) begin
         m_fill++;
       end
-      if (!contig) begin
+      if (!contig && !pause) begin
         m_fill_gap = 1'b1;
       end
     end else begin
@@ -387,11 +422,14 @@ module tb_ctdc_acq_write #(
       abort     = 1'b1;
       m_rec_set = 1'b0;
       hit("aborted");
-    end else if (m_rec_set && !contig) begin
+    end else if (m_rec_set && !contig && !pause) begin
       abandon   = 1'b1;
       m_rec_set = 1'b0;
       hit(it.valid ? "abandon_jump" : "abandon_gap");
-    end else if (m_rec_set && it.cycle == m_r1) begin
+      if (m_dec_k != 0) begin
+        hit("paused_abandon_jump");
+      end
+    end else if (m_rec_set && contig && it.cycle == m_r1) begin
       close_now = 1'b1;
       close_hdr = header_of(m_rec, m_r0);
       close_r0  = m_r0;
@@ -401,10 +439,23 @@ module tb_ctdc_acq_write #(
 
     // Runs of the triggers in flight
     foreach (pending[k]) begin
-      if (pending[k].window_cycle <= cycle && !contig) begin
+      if (pending[k].window_cycle <= cycle && !contig && !pause) begin
         pending[k].broken = 1'b1;
       end
+      if (pending[k].window_cycle <= cycle && contig) begin
+        pending[k].advance++;
+      end
     end
+
+    // Pause lengths before each word of paused input
+    if (m_dec_k != 0 && it.valid) begin
+      if (m_pause_run >= (1 << m_dec_k)) begin
+        hit($sformatf("pause_k%0d_long", m_dec_k));
+      end else if (m_pause_run > 0) begin
+        hit($sformatf("pause_k%0d_%0d", m_dec_k, m_pause_run));
+      end
+    end
+    m_pause_run = it.valid ? 0 : m_pause_run + 1;
 
     // JUDGEMENT
     judged  = 1'b0;
@@ -427,7 +478,10 @@ module tb_ctdc_acq_write #(
         if (abandon) begin
           hit("abandon_at_judgement");
         end
-        if (contig) begin
+        if (m_dec_k != 0) begin
+          hit(pause ? "paused_broken_in_pause" : "paused_broken");
+        end
+        if (contig || pause) begin
           hit("broken_before_judgement");
         end else if (it.valid) begin
           hit("broken_jump_at_judgement");
@@ -484,6 +538,23 @@ module tb_ctdc_acq_write #(
         end
       end
       hit({"outcome_", outcome_name(outcome)});
+      if (m_dec_k != 0) begin
+        if (pause) begin
+          hit({"paused_judged_in_pause_", outcome_name(outcome)});
+        end
+        if (!t.broken && t.armed && !t.ovf) begin
+          hit($sformatf("paused_advance_%0d", t.advance));
+        end
+        if (outcome == OutAccepted) begin
+          hit(d < 0 ? "paused_accept_ahead" : "paused_accept_behind");
+          if (close_now && pause) begin
+            hit("paused_close_at_once_in_pause");
+          end
+        end
+        if (outcome == OutEarly && m_fill_gap) begin
+          hit("paused_early_after_jump");
+        end
+      end
     end
 
     // Close of this cycle
@@ -561,7 +632,7 @@ module tb_ctdc_acq_write #(
     int sw;
     sw = m_seg_words;
     case (aim_pre ? 2 : rnd_range(
-        0, 13
+        0, 14
     ))
       0, 1:    return longint'(fill_after) - longint'(rnd_range(0, 1));
       2:       return longint'(fill_pre) - longint'(rnd_range(0, 1));
@@ -577,6 +648,8 @@ module tb_ctdc_acq_write #(
       end
       8:       return longint'(rnd_range(sw + 1, 3000));
       9:       return -longint'(rnd_range(sw + 1, 3000));
+      // Judged before its word, as with paused input
+      10:      return -longint'(rnd_range(1, 2));
       default: return longint'(rnd_range(-sw, fill_after > 0 ? fill_after - 1 : 0));
     endcase
   endfunction
@@ -600,7 +673,7 @@ module tb_ctdc_acq_write #(
         newest = ahead[k].cycle;
       end
       if (!ahead[k].valid) begin
-        fill = 0;
+        fill = m_dec_k != 0 ? fill : 0;
       end else if (!ahead[k].cont) begin
         fill = 1;
       end else if (fill < m_seg_words) begin
@@ -627,6 +700,7 @@ module tb_ctdc_acq_write #(
 
     t.window_cycle = cycle;
     t.broken       = 1'b0;
+    t.advance      = 0;
     t.ovf          = w.ovf;
     t.armed        = w.armed;
     t.r0           = w.r0;
@@ -733,7 +807,18 @@ module tb_ctdc_acq_write #(
     m_rec_count      = rec_count;
   endtask
 
-  task automatic run_phase(int seg_log2, bit max_rec, bit sparse, int length);
+  // DEC of a phase, written with the layout while acquisition is stopped
+  task automatic set_dec(int k);
+    layout.dec.k    = ctdc_dec_pkg::k_t'(k);
+    layout.dec.mode = ctdc_dec_pkg::dec_mode_e'(k == 0 ? 2 * rnd_range(0, 1) : rnd_range(0, 2));
+    m_dec_k         = k;
+    dec_k           = k;
+    gen_paused      = k != 0;
+    short_pm        = rnd_range(50, 300);
+    long_pm         = rnd_range(20, 200);
+  endtask
+
+  task automatic run_phase(int seg_log2, bit max_rec, bit sparse, int length, int k);
     int sw;
     int rec;
     int pre;
@@ -771,6 +856,8 @@ module tb_ctdc_acq_write #(
       default: pre = rnd_range(0, rec);
     endcase
     set_layout(seg_log2, pre, rec, chance_pm(250) ? longint'(rnd_range(1, 4)) : 0);
+    set_dec(k);
+    length = length * (k > 3 ? 8 : 1 << k);
     gap_pm        = sparse ? rnd_range(0, 1) : rnd_range(2, 25);
     jump_pm       = sparse ? rnd_range(0, 1) : rnd_range(1, 8);
     trig_pm       = sparse ? rnd_range(2, 6) : rnd_range(20, 250);
@@ -852,6 +939,12 @@ module tb_ctdc_acq_write #(
     m_fill          = 0;
     m_fill_gap      = 1'b0;
     m_rec_set       = 1'b0;
+    m_dec_k         = 0;
+    m_pause_run     = 0;
+    gen_paused      = 1'b0;
+    dec_k           = 0;
+    short_pm        = 0;
+    long_pm         = 0;
     m_seq           = 0;
     m_read_idx      = 0;
     m_count         = 0;
@@ -869,14 +962,27 @@ module tb_ctdc_acq_write #(
 
     // Every segment size twice, once with the longest record and few triggers
     for (int k = int'(SegLog2Min); k <= int'(SegLog2Max); k++) begin
-      run_phase(k, 1'b0, 1'b0, 1500 + 200 * (1 << (k - 3)));
-      run_phase(k, 1'b1, 1'b1, 2000 + 10 * (1 << k));
-      run_phase(k, 1'b1, 1'b0, 2000 + 10 * (1 << k));
+      run_phase(k, 1'b0, 1'b0, 1500 + 200 * (1 << (k - 3)), 0);
+      run_phase(k, 1'b1, 1'b1, 2000 + 10 * (1 << k), 0);
+      run_phase(k, 1'b1, 1'b0, 2000 + 10 * (1 << k), 0);
       phase_count += 3;
     end
     repeat (40) begin
       run_phase(rnd_range(int'(SegLog2Min), int'(SegLog2Max)), chance_pm(300), chance_pm(300),
-                rnd_range(1000, 6000));
+                rnd_range(1000, 6000), 0);
+      phase_count++;
+    end
+
+    // Paused input, every k from 1 to 6 on small segments and some on large ones
+    for (int k = 1; k <= 6; k++) begin
+      repeat (4) begin
+        run_phase(rnd_range(int'(SegLog2Min), 5), chance_pm(300), 1'b0, rnd_range(1500, 4000), k);
+        phase_count++;
+      end
+    end
+    repeat (12) begin
+      run_phase(rnd_range(int'(SegLog2Min), int'(SegLog2Max)), chance_pm(300), chance_pm(300),
+                rnd_range(1000, 5000), rnd_range(1, 3));
       phase_count++;
     end
 
@@ -924,8 +1030,34 @@ module tb_ctdc_acq_write #(
         "close_seg_log2_6",
         "close_seg_log2_7",
         "close_seg_log2_8",
-        "close_seg_log2_9"
+        "close_seg_log2_9",
+        "paused_record_kept",
+        "paused_abandon_jump",
+        "paused_broken",
+        "paused_broken_in_pause",
+        "paused_early_after_jump",
+        "paused_accept_ahead",
+        "paused_accept_behind",
+        "paused_close_at_once_in_pause",
+        "paused_judged_in_pause_accepted",
+        "paused_judged_in_pause_busy",
+        "paused_judged_in_pause_early",
+        "paused_judged_in_pause_late",
+        "paused_judged_in_pause_range",
+        "paused_advance_0",
+        "paused_advance_1",
+        "paused_advance_2",
+        "paused_advance_3",
+        "paused_advance_4"
     };
+    // Every pause length from 1 to D - 1 and a longer one, for D = 2, 4 and 8, and a longer one
+    // for every k
+    for (int k = 1; k <= 6; k++) begin
+      required.push_back($sformatf("pause_k%0d_long", k));
+      for (int n = 1; k <= 3 && n < (1 << k); n++) begin
+        required.push_back($sformatf("pause_k%0d_%0d", k, n));
+      end
+    end
     missing = 0;
     foreach (required[k]) begin
       if (!cov.exists(required[k])) begin
