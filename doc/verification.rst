@@ -738,7 +738,9 @@ Part                         What it does
 ``ctdc_trig_adc_bfm``        The ADC model of the trigger engine, with a pattern mode in
                              which every sample is a hash of its absolute sample index and
                              its channel, so a record shifted by one sample fails, and with
-                             gaps and cycle jumps.
+                             gaps and cycle jumps. It can also present one word every D
+                             cycles, as the decimator sends them, with further pauses before
+                             chosen words.
 ``ctdc_acq_tdc_bfm``         Events of several TDC channels per cycle on ``tp_i``, with
                              overflow flags, versions and unused lanes filled at random.
 ``ctdc_acq_trig_bfm``        Engine records on ``trig_i``. Both trigger models place a
@@ -776,13 +778,20 @@ specification leaves a choice open, the model takes these readings:
 * Between a record being queued and its header, where a packet in flight
   cannot be seen at the ports, either answer to CLEAR is accepted. No run hit
   this window.
+* With DEC.K above 0, a DELAY write that strobes byte 0 makes the next word
+  not contiguous.
+* The idle bound of paused input takes the fewest cycles between two writes of
+  the packet when they are closer than D, and the bound of a writer that writes
+  in every cycle when two writes are adjacent.
 
 Tests
 ~~~~~
 
 Every test runs on both builds. ``dv/scripts/ctdc_acq_check.py`` recomputes
-the records of every test with NumPy from its dump (samples and triggers
-presented, beats received) and must agree with every header and data beat.
+the records of every test but the ``acq_dec_*`` tests with NumPy from its dump
+(samples and triggers presented, beats received) and must agree with every
+header and data beat. The script does not know DEC yet (the header field and
+paused input), so the ``acq_dec_*`` tests are checked by the scoreboard alone.
 
 ========================== ==================================================================
 Test                       Checks
@@ -825,6 +834,18 @@ Test                       Checks
                            its engine trigger at the crossing, and its header carries the
                            engine's timestamp
 ``acq_system_pattern``     the same on the pattern samples with the full scoreboard
+``acq_dec_paused_k1`` to   paused input at k 1, 3, 5, 10 and 16 with pauses of every length:
+``acq_dec_paused_k16``     triggers judged before (d = -1) and after their words, a record
+                           accepted in a pause that closes at once, busy in a pause, a jump
+                           in the pre-window, after the accept and in cycles p + 4 to j, the
+                           first word after a DELAY write, records across pauses, dead time
+``acq_dec_regs``           DEC strobes, refusals while enabled and with a record queued, the
+                           ENABLE checks (reserved mode, K > 16, peak detect with K = 0 or an
+                           odd PRE), the header's DEC field under each mode
+``acq_dec_header``         records queued under one DEC and read after a change (Design
+                           review, Acquisition decimator, D5)
+``acq_dec_idle``           readout idle cycles with paused input (k 1 to 3) against the
+                           specified bound
 ========================== ==================================================================
 
 The unit testbenches of ``ctdc_acq_delay``, ``ctdc_acq_trig``,
