@@ -11,6 +11,8 @@ TRIG_F     := rtl/ctdc_trig.f
 TRIG_TOP   := ctdc_trig_top
 ACQ_F      := rtl/ctdc_acq.f
 ACQ_TOP    := ctdc_acq_top
+DEC_F      := rtl/ctdc_dec.f
+DEC_TOP    := ctdc_dec_top
 VLT_WAIVE  := rtl/lint/ctdc.vlt
 export TMPDIR := /tmp
 export CCACHE_DIR := $(abspath $(BUILD)/ccache)
@@ -20,10 +22,11 @@ export CCACHE_DIR := $(abspath $(BUILD)/ccache)
 all: lint elab test
 
 # Run lists of the per-landing regression: the TDC's, the trigger engine's, the acquisition
-# controller's and the system test's.
+# controller's, the decimator's and the system tests'.
 RUN_LISTS  := dv/tests/regress.list dv/tests/regress_b.list dv/tests/trig_unit.list \
               dv/tests/trig_regress.list dv/tests/acq_unit.list dv/tests/acq_regress.list \
-              dv/tests/acq_regress_b.list dv/tests/sys_regress.list
+              dv/tests/acq_regress_b.list dv/tests/sys_regress.list dv/tests/dec_unit.list \
+              dv/tests/dec_regress.list dv/tests/sys_dec_regress.list
 
 # Units whose own tests pass take part in the mutant run.
 MUTANT_UNITS ?= ingress,lut,drift,merge,hist,cdf,seq,trig_front,trig_width,trig_serial,trig_accept,trig_interp,trig_regs,acq_trig,acq_delay,acq_write,acq_seg,acq_mem,acq_read,acq_regs
@@ -55,6 +58,11 @@ lint:
 	slang -f $(ACQ_F) --top $(ACQ_TOP) -G NumCh=4 -G NumTdc=8 --error-limit=50 -Weverything
 	slang -f $(ACQ_F) --top $(ACQ_TOP) -G NumCh=2 -G NumTdc=2 --error-limit=50 -Weverything
 	python3 scripts/ctdc_regs_check.py acq
+	python3 scripts/ctdc_regs_check.py dec
+	verilator --lint-only -Wall $(VLT_WAIVE) -f $(DEC_F) --top-module $(DEC_TOP) -GNumCh=4 -GNumTdc=8
+	verilator --lint-only -Wall $(VLT_WAIVE) -f $(DEC_F) --top-module $(DEC_TOP) -GNumCh=2 -GNumTdc=2
+	slang -f $(DEC_F) --top $(DEC_TOP) -G NumCh=4 -G NumTdc=8 --error-limit=50 -Weverything
+	slang -f $(DEC_F) --top $(DEC_TOP) -G NumCh=2 -G NumTdc=2 --error-limit=50 -Weverything
 
 # ELABORATION CHECKS
 elab:

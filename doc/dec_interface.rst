@@ -170,10 +170,13 @@ the number of the last word sent since reset, and an unsent flag, which is set
 by a discard, a drop, an orphaned word and every cycle with ENABLE clear, and
 is cleared when a word is sent. With k >= 1, a complete interval with w =
 w_last + 1 (modulo 2^48) while the unsent flag is set is dropped and counted in
-DROP_COUNT, and w_last keeps its value. Only a step back in time can bring
-such an interval, and the controller would take it as contiguous with the last
-word although samples are missing between them. After a drop the controller
-always sees a jump. With k = 0 nothing is dropped, because the controller ends
+DROP_COUNT, and w_last keeps its value. After a discard or an orphaned word
+only a step back in time can bring such an interval, and the controller would
+take it as contiguous with the last word although samples may be missing
+between them. Because every cycle with ENABLE clear also sets the flag, the
+interval after w_last is dropped too when ENABLE is cleared and set again
+between the two, even if no word was presented meanwhile. After a drop the
+controller always sees a jump. With k = 0 nothing is dropped, because the controller ends
 a run at every cycle without a word. Before the first word sent after reset no
 interval is dropped.
 
@@ -316,7 +319,7 @@ Status, counters and interrupts
 Field           Meaning
 =============== ===================================================================
 ENABLED         CTRL.ENABLE
-BUILDING        a partial word is held, from the words presented up to cycle n - 4 (a test reads it with the input steady for at least eight cycles)
+BUILDING        a partial word is held, after the words presented up to cycle n - 3 (a test reads it with the input steady for at least eight cycles)
 CFG_ERR         sticky, set by a refused ENABLE, cleared by writing 1
 =============== ===================================================================
 

@@ -465,3 +465,84 @@ of its inputs. Each finding below has a test of its own, run in both builds.
        and a gap or jump before the close abandons an accepted record.
      - ``ctdc_acq_write``
      - ``acq_review_a5``, ``unit_acq_write``
+
+Acquisition decimator
+---------------------
+
+Acquisition decimator microarchitecture was worked through with concrete
+cases before its RTL was written, with the released specifications of its
+inputs and of the acquisition-memory controller beside it, in ordinary
+operation, at limits, in errors and across mode changes. Each finding below has
+a test of its own, run in both builds. The tests of D1 to D4 were each seen to
+fail on a behavioural stand-in of the decimator with its fault put back, and
+to pass on the stand-ins of the other three faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 26 12 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Module
+     - Covered by
+   * - D1
+     - k = 3, words up to c = 99, a gap of 3 cycles, words from c = 103. An
+       extended time that also advances in every cycle without a word counts
+       the gap twice, so the interval of words 104 to 111 leaves as w = 13 and a
+       trigger on word 104 lands 12 decimated samples late. At k = 0 every
+       header after a gap is off by the gap. The update was also a 64-bit add
+       in a one-cycle loop.
+     - high
+     - The low 48 bits of E are always the newest valid word's cycle, held
+       through gaps. Only a 16-bit wrap count steps, when a step crosses the
+       wrap, from a compare split in 24-bit halves. A trigger takes the epoch
+       nearest that cycle.
+     - ``ctdc_dec_in``, ``ctdc_dec_ts``
+     - ``dec_gap_keeps_extended_time``, ``dec_gaps``, ``dec_wrap``
+   * - D2
+     - k = 3, words c = 0 to 11, then the time base steps back and words go on
+       from 4. Words 8 to 11 and the second 4 to 7 are lost, the second 8 to 15
+       leaves as w = 1, and the controller takes it as contiguous with w = 0
+       although 8 cycles of samples are missing. Nothing is counted.
+     - high
+     - The packing unit keeps the last sent w. After an unsent interval, an
+       interval whose w is that w + 1 is dropped and counted, so the
+       controller always sees a jump.
+     - ``ctdc_dec_pack``
+     - ``dec_step_back_drops_follower``, ``dec_jumps``, ``dec_enable``
+   * - D3
+     - Peak detect, k = 5, PRE = 64, a trigger on an odd decimated sample. The
+       record starts with the maximum of a pair without its minimum and ends
+       with a lone minimum, so every stored pair reads (maximum, next minimum),
+       in half of all records.
+     - medium
+     - In peak detect a trigger maps to its pair's first sample, with the phase
+       taken within the pair. The controller refuses ENABLE in peak detect
+       while PRE is odd.
+     - ``ctdc_dec_ts``, ``ctdc_acq_regs``
+     - ``dec_peak_trigger_on_pair_start``, ``acq_dec_regs``, ``sys_dec_peak``
+   * - D4
+     - Boxcar, k = 10, a 0 to 255 step at input sample 1024 x 100 + 512. The
+       header names sample 100 with phase 0.5 while the stored samples 99 to
+       101 read 0, 128 and 255, so the crossing is at 100.0. Every boxcar
+       record is half a decimated sample early against its header.
+     - medium
+     - A boxcar sample stands for the middle of its D samples, so the
+       conversion subtracts (D - 1)/2 input samples before the shift, in
+       stages of at most 24 bits. The other modes pass the same stages, so
+       the latency is one for every mode.
+     - ``ctdc_dec_ts``
+     - ``dec_boxcar_trigger_at_sample_middle``, ``sys_dec_boxcar``
+   * - D5
+     - Records taken at k = 3 are still queued when K is changed to 10, and
+       both sets leave in one stream with nothing to say which D each uses.
+       Their time units differ 128 times.
+     - medium
+     - The controller's DEC (mode and k) is a layout setting, set equal to the
+       decimator's, and every header carries the DEC it was taken under. The
+       specification states the absolute resolution of a converted
+       timestamp, 2^(k - 24) T_ref.
+     - ``ctdc_acq_regs``, ``ctdc_acq_read``
+     - ``acq_dec_header``, ``acq_dec_regs``

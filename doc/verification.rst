@@ -1070,3 +1070,246 @@ behaved as its own model predicts:
 The NumPy check also failed on dumps edited by hand (one data byte, one true
 time moved by a sample, one header moved by a sample, no packets) and stopped
 on a line it could not parse.
+
+Acquisition decimator
+---------------------
+
+The decimator's testbench was written from Acquisition decimator interface,
+the decimator package and the top's ports, without the RTL bodies. It reuses
+the project's APB master, ADC model, TDC and engine-record models, clock
+module and test support. The samples are the ADC model's pattern or, chosen by
+the test, a ramp, a constant, a step at a chosen sample or random words.
+
+Testbench
+~~~~~~~~~
+
+============================ ==============================================================
+Part                         What it does
+============================ ==============================================================
+``tb_ctdc_dec``              Top level with ``ctdc_dec_top``, the models, the test dispatch,
+                             a cycle watchdog (``+MAXCYC``) and the tasks a test can call.
+``ctdc_dec_ref_pkg``         The reference model, and ``dec_ref_convert`` and
+                             ``dec_ref_reduce``, which the system test also uses.
+``ctdc_dec_scoreboard``      Feeds the model the ports of every cycle and checks every
+                             output word, the held values between words, every lane of
+                             ``tp_o`` and the record on ``trig_o`` at L_DW and L_DT (lanes
+                             left invalid must be 0), ``irq_o``, every APB answer and the
+                             outputs in reset. It also writes the dump for NumPy.
+============================ ==============================================================
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model is a class stepped once per cycle. It keeps E, the partial words,
+discards, orphaned words, the unsent flag, w_last and drops as the interface
+defines them, decimates every interval and converts every lane and record.
+Where the interface leaves a choice open, it takes these readings:
+
+* An event in cycle e shows in reads set up in cycle e + 1 or later, and not
+  in a read set up in cycle e.
+* A counter-clearing write set up in cycle n keeps the event of cycle n, and a
+  refused ENABLE shows CFG_ERR and IRQ_STATUS.ERROR from cycle n + 2.
+* BUILDING is compared only when the partial word has held still for ten
+  cycles around its sample point.
+* ``irq_o`` must be high when an enabled status bit was set in its cycle and
+  the one before, and low when none was set in its cycle or the two before.
+* A MODE or K write while ENABLE is set is refused whatever its strobes.
+
+Tests
+~~~~~
+
+Every test runs on both builds. ``dv/scripts/ctdc_dec_check.py`` rebuilds the
+output words and converted timestamps with NumPy from the dumps of
+``dec_modes``, ``dec_jumps``, ``dec_wrap`` and ``dec_random`` (input words and
+triggers presented, outputs seen) and must agree with every one.
+
+======================================== ==========================================================
+Test                                     Checks
+======================================== ==========================================================
+``dec_smoke``                            boxcar at k = 2, words, triggers, STATUS and counters
+``dec_modes``                            every k from 0 to 16 in every mode (peak detect from 1),
+                                         the high k one mode at a time
+``dec_handover``                         k = 4, 5 and 6 in every mode with dense triggers, BUILDING
+                                         in the middle of a k = 6 interval
+``dec_gaps``                             gaps on the first, a middle and the last word of
+                                         intervals, and over the end of one and the start of the
+                                         next
+``dec_jumps``                            forward and backward jumps mid-interval and onto an
+                                         interval's first word, with and without a partial word
+``dec_enable``                           ENABLE lowered and raised mid-interval, words and triggers
+                                         taken before it fell, a drop after ENABLE low between two
+                                         intervals
+``dec_wrap``                             the 48-bit wrap in the stream, triggers stamped before the
+                                         wrap that arrive after it and the reverse, a trigger in the
+                                         cycle of the wrap word
+``dec_reset``                            reset mid-interval after a wrap, an APB transfer set up in
+                                         cycle 0 and one in its access phase when the reset falls
+``dec_boxcar_limits``                    boxcar means exactly half way, all-zero and all-255 input,
+                                         at k = 16 too
+``dec_peak_constant``                    peak detect on constant input
+``dec_tdc_lanes``                        every TDC lane in one cycle with overflow lanes, in every
+                                         mode, unused lanes with random contents leaving as 0
+``dec_engine_record``                    an engine record with every field set
+``dec_regs``                             reset values, read-only and unmapped addresses, strobes,
+                                         W1C bits, counter clears
+``dec_settings``                         MODE and K refused while enabled, every inconsistent pair
+                                         refusing ENABLE with CFG_ERR, IRQ_STATUS.ERROR and
+                                         ``irq_o``
+``dec_random``                           settings, gaps, jumps both ways, wraps, ENABLE changes,
+                                         resets, register traffic and triggers at random
+``dec_gap_keeps_extended_time``          Design review, Acquisition decimator, D1
+``dec_step_back_drops_follower``         D2
+``dec_peak_trigger_on_pair_start``       D3
+``dec_boxcar_trigger_at_sample_middle``  D4
+======================================== ==========================================================
+
+The unit testbenches of ``ctdc_dec_reduce`` (every mode at k = 0 to 6, then
+random settings up to k = 16, against a sequential model), ``ctdc_dec_ts``
+(every lane against a model of the interface's formulas in wide integer
+arithmetic, with E at the 48-bit wrap and at exactly 2^47 from the newest
+cycle, every mode and k, ENABLE changes and resets) and ``ctdc_dec_regs``
+check each unit on its own. Counter saturation needs 2^32 events and is not
+reached in simulation.
+
+Run lists
+~~~~~~~~~
+
+``dv/tests/dec_unit.list`` runs the unit testbenches and
+``dv/tests/dec_regress.list`` every top-level test on both builds.
+``scripts/regress.sh`` builds the decimator's testbench for lines named
+``dec_*`` and a unit testbench for ``unit_dec_*``.
+
+System test with the acquisition decimator
+------------------------------------------
+
+The testbench ``dv/tb/tb_ctdc_sys_dec.sv`` puts ``ctdc_top``, the trigger
+engine ``ctdc_trig_top``, the decimator ``ctdc_dec_top`` and
+``ctdc_acq_top`` on one clock. The full-rate ADC words of ``ctdc_sys_adc`` go
+to the engine and to the decimator, the TDC's ``tp_o`` and the engine's
+``trig_o`` go to the decimator, and the decimator's outputs drive the
+controller. The decimator's MODE and K and the controller's DEC always hold
+the same setting, and DELAY follows the rule of the controller's interface,
+which is the same for every k (18 for the TDC, 20 for the engine). Like the
+other testbenches, it was written from the interface specifications and the
+top-level ports.
+
+======== ============================ ============================ ============================
+Build    ``ctdc_top``                 ``ctdc_dec_top``             ``ctdc_acq_top``
+======== ============================ ============================ ============================
+large    ``NumCh`` 8, ``NumEng`` 2    ``NumCh`` 4, ``NumTdc`` 8    ``NumCh`` 4, ``NumTdc`` 8
+small    ``NumCh`` 2, ``NumEng`` 1    ``NumCh`` 2, ``NumTdc`` 2    ``NumCh`` 2, ``NumTdc`` 2
+======== ============================ ============================ ============================
+
+Testbench
+~~~~~~~~~
+
+============================ ==============================================================
+Part                         What it does
+============================ ==============================================================
+``ctdc_macro_bfm``,          As in the system test, with nominal bins and the nominal
+``ctdc_scoreboard``,         table.
+``ctdc_sys_adc``
+``ctdc_trig_top``            The engine in edge mode on ADC channel 0 at level 128, with a
+                             holdoff of a few records.
+``ctdc_dec_scoreboard``      The decimator's scoreboard, which checks every output word,
+                             converted lane and record, and every register answer.
+``ctdc_acq_scoreboard``      The controller's scoreboard on the decimated stream, taking
+                             the samples as presented.
+``ctdc_apb_bfm``             Four instances, one for each block.
+``ctdc_axis_sink``           Two instances, for the TDC's log and the controller's stream.
+============================ ==============================================================
+
+The tests are in ``dv/tests/ctdc_sys_dec_tests.svh``. A test runs phases, each
+with one setting and one layout. Between phases both blocks are disabled, the
+readout is drained, and the controller's records and both blocks' counters are
+cleared.
+
+Checks
+~~~~~~
+
+* Every lane of the decimator's ``tp_o`` and its ``trig_o`` equals, L_DT
+  cycles after presentation, the input with its timestamp converted under the
+  setting and ENABLE of the presentation cycle, or 0. The testbench follows
+  the settings from the decimator's APB and tracks E from the input words on
+  its own. The conversion is ``dec_ref_convert`` of the decimator's reference
+  package.
+* Every header timestamp is the converted timestamp of a trigger of the
+  phase's source (the selected TDC channel without the overflow flag, or the
+  engine), and its DEC field, source, channel, start word and offset agree with
+  the phase and with s0 = t' - PRE.
+* Every sample of every channel equals the decimation (``dec_ref_reduce``) of
+  the full-rate samples of the driver's sample function, from input sample
+  s' x D on for sample s' (the pair's 2D samples in peak detect), with s' on
+  the extended time base.
+* The number of packets checked equals the number the controller's scoreboard
+  compared, and every phase has at least its number of packets. No trigger of
+  the selected source is judged broken, out of range or late.
+
+``dv/scripts/ctdc_sys_dec_check.py`` repeats the packet checks with NumPy from a
+dump of the settings, the runs of full-rate words, every trigger taken by the
+decimator and every beat (to ``+DUMPDIR``, ``build/sys_dec_dump`` by default),
+with the full-rate samples of every record in a binary file beside it. It
+computes E, the conversion and the decimation on its own. A failing script, a
+missing dump or a missing Python fails the test.
+
+Each wrap phase takes a new epoch of the driver's marks, because the counter
+load passes the same counts again and a mark of a later phase would otherwise
+appear in the samples of an earlier record.
+
+Tests
+~~~~~
+
+The k of each test differ between the builds, so the two builds together run
+every mode at k = 0, 1, 4, 5, 6, 10 and 16 (peak detect from k = 1).
+
+==================== ===================== ===================== =====================================
+Test                 k, large build        k, small build        Checks
+==================== ===================== ===================== =====================================
+``sys_dec_sample``   0, 1, 4, 10           0, 5, 6, 10           sample mode, TDC triggers on every
+                                                                 channel, short records above k = 6
+``sys_dec_peak``     1, 5, 10              4, 6, 1               peak detect with an even PRE
+``sys_dec_boxcar``   0, 6, 4               1, 5, 10              boxcar, triggers moved to the middle
+                                                                 of their D samples
+``sys_dec_engine``   boxcar 4, peak 6,     sample 5, boxcar 1,   the engine's records converted and
+                     sample 0              peak 4                selected by TRIG_SRC
+``sys_dec_k16``      sample                peak, boxcar          k = 16 (``+DEC_MODE``), one record of
+                                                                 one word after the first decimated
+                                                                 word of an interval-aligned count
+``sys_dec_wrap``     sample 0, boxcar 4    peak 1, sample 5      the TDC count loaded before 2^48,
+                                                                 records before and after the wrap
+                                                                 and one holding it
+==================== ===================== ===================== =====================================
+
+Run list
+~~~~~~~~
+
+``dv/tests/sys_dec_regress.list`` runs every test on both builds, with
+``sys_dec_k16`` once for each mode, and ``scripts/regress.sh`` builds the
+testbench for lines named ``sys_dec_*``.
+
+=================== ====== ======== ======= ========
+Run                 Build  Cycles   Packets Run time
+                                            (s)
+=================== ====== ======== ======= ========
+``sys_dec_sample``  large  27,095   30      8
+``sys_dec_peak``    large  24,023   20      11
+``sys_dec_boxcar``  large  12,645   26      6
+``sys_dec_engine``  large  7,439    17      3
+``sys_dec_k16``     large  134,138  1       45
+``sys_dec_wrap``    large  13,701   10      6
+``sys_dec_sample``  small  27,089   28      5
+``sys_dec_peak``    small  10,532   26      2
+``sys_dec_boxcar``  small  24,017   21      6
+``sys_dec_engine``  small  6,753    17      2
+``sys_dec_k16``     small  134,136  1       41
+``sys_dec_k16``     small  134,160  1       30
+``sys_dec_wrap``    small  13,811   10      3
+=================== ====== ======== ======= ========
+
+The figures come from the runs of ``dv/tests/sys_dec_regress.list`` in
+``scripts/regress.sh`` with two runs at once. The two small ``sys_dec_k16``
+runs are peak detect and boxcar, in that order. The NumPy check agreed with
+every packet. It also failed on dumps edited by hand (one data byte changed,
+every trigger moved by a sample), and the lane checks and the NumPy check both
+failed when the decimator was replaced by a pass-through at k = 0 in a copy
+of the testbench outside the tree.

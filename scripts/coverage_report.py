@@ -8,7 +8,7 @@ from pathlib import Path
 TARGET = 90.0
 DECISIONS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 AREAS_SHOWN = 20
-BLOCKS = ("Crescent-TDC", "trigger engine", "acquisition controller")
+BLOCKS = ("Crescent-TDC", "trigger engine", "acquisition controller", "acquisition decimator")
 
 
 def block_of(file):
@@ -17,6 +17,8 @@ def block_of(file):
         return BLOCKS[1]
     if name.startswith("ctdc_acq_"):
         return BLOCKS[2]
+    if name.startswith("ctdc_dec_"):
+        return BLOCKS[3]
     return BLOCKS[0]
 
 

@@ -12,6 +12,8 @@ builds=(
   "trig2 rtl/ctdc_trig.f ctdc_trig_top -G NumCh=2"
   "acq4 rtl/ctdc_acq.f ctdc_acq_top -G NumCh=4 -G NumTdc=8"
   "acq2 rtl/ctdc_acq.f ctdc_acq_top -G NumCh=2 -G NumTdc=2"
+  "dec4 rtl/ctdc_dec.f ctdc_dec_top -G NumCh=4 -G NumTdc=8"
+  "dec2 rtl/ctdc_dec.f ctdc_dec_top -G NumCh=2 -G NumTdc=2"
 )
 for build in "${builds[@]}"; do
   set -- $build

@@ -39,6 +39,11 @@ UNITS = {
     "acq_mem": ["rtl/ctdc_acq_mem.sv"],
     "acq_read": ["rtl/ctdc_acq_read.sv"],
     "acq_regs": ["rtl/ctdc_acq_regs.sv", "rtl/ctdc_acq_regs_stat.sv"],
+    "dec_in": ["rtl/ctdc_dec_in.sv"],
+    "dec_reduce": ["rtl/ctdc_dec_reduce.sv"],
+    "dec_pack": ["rtl/ctdc_dec_pack.sv"],
+    "dec_ts": ["rtl/ctdc_dec_ts.sv"],
+    "dec_regs": ["rtl/ctdc_dec_regs.sv", "rtl/ctdc_dec_regs_stat.sv"],
 }
 
 # First test tried on each unit's mutants; the table names the test that catches each one.
@@ -63,14 +68,20 @@ UNIT_TEST = {
     "acq_mem": "acq_smoke large 1",
     "acq_read": "unit_acq_read large 1",
     "acq_regs": "unit_acq_regs large 1",
+    "dec_in": "dec_smoke large 1",
+    "dec_reduce": "dec_smoke large 1",
+    "dec_pack": "dec_smoke large 1",
+    "dec_ts": "dec_smoke large 1",
+    "dec_regs": "dec_smoke large 1",
 }
 
-# Waived rows allowed in each block: two of Crescent-TDC's 30 rows, one of the trigger engine's and
-# two of the acquisition controller's.
-WAIVER_LIMIT = {"Crescent-TDC": 2, "trigger engine": 1, "acquisition controller": 2}
+# Waived rows allowed in each block: two of Crescent-TDC's 30 rows, one of the trigger engine's, two
+# of the acquisition controller's and one of the decimator's.
+WAIVER_LIMIT = {"Crescent-TDC": 2, "trigger engine": 1, "acquisition controller": 2,
+                "acquisition decimator": 1}
 
 # Blocks whose waivers must name a proof in formal/ that exists
-PROOF_BLOCKS = {"acquisition controller"}
+PROOF_BLOCKS = {"acquisition controller", "acquisition decimator"}
 PROOF_FILE = re.compile(r"\bformal/[\w./-]+\.(?:sby|eqy)\b")
 
 
@@ -79,6 +90,8 @@ def block_of(unit):
         return "trigger engine"
     if unit.startswith("acq_"):
         return "acquisition controller"
+    if unit.startswith("dec_"):
+        return "acquisition decimator"
     return "Crescent-TDC"
 
 

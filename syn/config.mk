@@ -10,12 +10,16 @@ ifeq ($(BUILD_SIZE),large)
   trig_NumCh             = NumCh 4
   acq_NumCh              = NumCh 4
   acq_NumTdc             = NumTdc 8
+  dec_NumCh              = NumCh 4
+  dec_NumTdc             = NumTdc 8
 else ifeq ($(BUILD_SIZE),small)
   param_NumCh            = NumCh 2
   param_NumEng           = NumEng 1
   trig_NumCh             = NumCh 2
   acq_NumCh              = NumCh 2
   acq_NumTdc             = NumTdc 2
+  dec_NumCh              = NumCh 2
+  dec_NumTdc             = NumTdc 2
 else
   $(error BUILD_SIZE must be large or small, not '$(BUILD_SIZE)')
 endif
@@ -23,7 +27,7 @@ acq_params               = $(acq_NumCh) $(acq_NumTdc)
 acq_units                = ctdc_acq_trig ctdc_acq_delay ctdc_acq_write ctdc_acq_seg ctdc_acq_mem \
                            ctdc_acq_read ctdc_acq_regs
 units                    = ctdc_top ctdc_ingress ctdc_hist ctdc_cdf ctdc_lut ctdc_drift ctdc_merge ctdc_seq \
-                           ctdc_trig_top ctdc_acq_top $(acq_units)
+                           ctdc_trig_top ctdc_acq_top $(acq_units) ctdc_dec_top
 ifeq ($(filter $(UNIT),$(units)),)
   $(error UNIT must be one of $(units), not '$(UNIT)')
 endif
@@ -57,6 +61,10 @@ endif
 ifeq ($(UNIT),ctdc_acq_seg)
   top_params             =
 endif
+ifeq ($(UNIT),ctdc_dec_top)
+  param_names            =
+  top_params             = $(dec_NumCh) $(dec_NumTdc)
+endif
 
 export DESIGN_NAME       = $(UNIT)
 export DESIGN_NICKNAME   = $(UNIT)_$(BUILD_SIZE)
@@ -64,7 +72,7 @@ export VERILOG_TOP_PARAMS = $(foreach name,$(param_names),$(param_$(name))) $(to
 
 # SOURCES
 export CTDC_ROOT        ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-file_list                = $(if $(filter ctdc_trig_top,$(UNIT)),rtl/ctdc_trig.f,$(if $(filter ctdc_acq_top $(acq_units),$(UNIT)),rtl/ctdc_acq.f,rtl/ctdc.f))
+file_list                = $(if $(filter ctdc_trig_top,$(UNIT)),rtl/ctdc_trig.f,$(if $(filter ctdc_acq_top $(acq_units),$(UNIT)),rtl/ctdc_acq.f,$(if $(filter ctdc_dec_top,$(UNIT)),rtl/ctdc_dec.f,rtl/ctdc.f)))
 export VERILOG_FILES     = $(addprefix $(CTDC_ROOT)/,$(shell grep -v '^+' $(CTDC_ROOT)/$(file_list)))
 export VERILOG_INCLUDE_DIRS = $(CTDC_ROOT)/rtl/include
 export VERILOG_DEFINES   = -D CTDC_ASAP7

@@ -24,7 +24,7 @@ set clock_ref [list -reference_pin [get_pins [get_full_name [lindex $flops 0]]/C
 set input_min 35
 set output_min 0
 
-if {$design in {ctdc_top ctdc_trig_top ctdc_acq_top}} {
+if {$design in {ctdc_top ctdc_trig_top ctdc_acq_top ctdc_dec_top}} {
   # Every top port is registered inside the block, so the outside gets most of the cycle.
   set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
   set input_max [expr {$clock_period * 0.6}]
@@ -48,7 +48,7 @@ set_output_delay -min $output_min -clock core_clock {*}$clock_ref [all_outputs]
 
 # The top's reset input goes straight into the synchronizer, whose flops are reset
 # asynchronously, so no path from it has a timing relation to the clock.
-if {$design in {ctdc_top ctdc_trig_top ctdc_acq_top}} {
+if {$design in {ctdc_top ctdc_trig_top ctdc_acq_top ctdc_dec_top}} {
   set_input_delay -max 0 -clock core_clock [get_ports rst_ni]
   set_input_delay -min 0 -clock core_clock [get_ports rst_ni]
   set_false_path -from [get_ports rst_ni]

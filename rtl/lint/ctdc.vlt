@@ -14,3 +14,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ctdc_trig_pkg.sv"
 
 // The acquisition controller's package likewise serves both builds and the testbench.
 lint_off -rule UNUSEDPARAM -file "*rtl/ctdc_acq_pkg.sv"
+
+// The decimator's package likewise serves both builds, the controller and the testbench.
+lint_off -rule UNUSEDPARAM -file "*rtl/ctdc_dec_pkg.sv"

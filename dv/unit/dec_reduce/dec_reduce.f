@@ -1,0 +1,8 @@
++incdir+rtl/include
++incdir+dv/unit
+rtl/ctdc_pkg.sv
+rtl/ctdc_trig_pkg.sv
+rtl/ctdc_dec_pkg.sv
+rtl/ctdc_dec_reduce.sv
+dv/unit/ctdc_tb_watchdog.sv
+dv/unit/dec_reduce/tb_ctdc_dec_reduce.sv
