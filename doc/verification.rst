@@ -436,22 +436,24 @@ mutants are described in Crescent-TDC formal proofs.
 Make targets
 ------------
 
-The three tops are ``ctdc_top``, ``ctdc_trig_top`` and ``ctdc_acq_top``. The
-layout targets ``make pnr`` and ``make pnr-acq`` check no function, and their
+The four tops are ``ctdc_top``, ``ctdc_trig_top``, ``ctdc_acq_top`` and
+``ctdc_dec_top``. The layout targets ``make pnr`` and ``make pnr-acq`` check no function, and their
 results are under Measured results in the README.
 
 ======================= ======================================================================
 Target                  What it runs
 ======================= ======================================================================
-``make lint``           Verilator ``-Wall`` and slang on both builds of the three tops, the
-                        check of the generated reciprocal table and the check of the
-                        controller's C header against its register map
-``make elab``           Yosys elaboration of both builds of the three tops
+``make lint``           Verilator ``-Wall`` and slang on both builds of the four tops, the
+                        check of the generated reciprocal table and the checks of the
+                        controller's and the decimator's C headers against their
+                        register maps (``scripts/ctdc_regs_check.py``)
+``make elab``           Yosys elaboration of both builds of the four tops
                         (``scripts/elab.sh``)
-``make test``           the eight run lists ``regress.list``, ``regress_b.list``,
+``make test``           the eleven run lists ``regress.list``, ``regress_b.list``,
                         ``trig_unit.list``, ``trig_regress.list``, ``acq_unit.list``,
-                        ``acq_regress.list``, ``acq_regress_b.list`` and
-                        ``sys_regress.list``, with coverage when ``COVERAGE=1``
+                        ``acq_regress.list``, ``acq_regress_b.list``, ``sys_regress.list``,
+                        ``dec_unit.list``, ``dec_regress.list`` and
+                        ``sys_dec_regress.list``, with coverage when ``COVERAGE=1``
 ``make coverage``       the same runs with coverage, in ``build/coverage``
 ``make test-long``      ``regress_long.list``
 ``make formal``         every proof in ``formal/`` and the eqy checks (``scripts/formal.sh``)

@@ -88,8 +88,18 @@ task automatic step_back_drops_follower_test();
   base = 0;
   for (int round = 0; round < 4; round++) begin
     k = (round == 3) ? 0 : 3;
-    if (round == 0) start_run(0, k, base);
-    else restart_at(round % 3, k, base);
+    if (round == 0) begin
+      start_run(0, k, base);
+    end else if (round == 2) begin
+      // The dropped interval is word 2^24, whose number carries into the upper half of a cycle.
+      enable(1'b0);
+      set_dec(mode_of(2), k);
+      base = (64'd1 << 27) - 64'd8;
+      adc_jump_at(cyc + 2, base - 64'd16);
+      enable(1'b1);
+    end else begin
+      restart_at(round % 3, k, base);
+    end
     drops_before = u_sb.model.drops;
     discards_before = u_sb.model.discards;
     adc_jump_at(present_cycle(base + 12), base + 4);

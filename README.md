@@ -195,6 +195,12 @@ Features:
 - Layout settings writable only while acquisition is disabled and no record
   is queued, a consistency check at ENABLE, CLEAR, ten counters and four
   interrupts.
+- A DEC setting (mode and k) for the decimated stream of the acquisition
+  decimator. With k = 0 the controller works as before. With k > 0 a cycle
+  without a word is a pause that keeps the run, the distance of a trigger
+  advances only with contiguous words, and only a jump breaks a trigger.
+  Every header carries its DEC, and ENABLE is refused in peak detect with an
+  odd PRE. The ID reads version 1.1.
 
 The ports, registers and timing are specified in Acquisition-memory
 controller interface (`doc/acq_interface.rst`), the units in
@@ -202,16 +208,76 @@ Acquisition-memory controller microarchitecture
 (`doc/acq_microarchitecture.rst`), and the software register header is
 `sw/ctdc_acq_regs.h`. The file list is `rtl/ctdc_acq.f`.
 
+## Acquisition decimator
+
+The acquisition decimator, `ctdc_dec_top`, is the third companion block of
+Crescent-TDC and a top of its own in this repository. It sits between the ADC
+stream and the acquisition-memory controller and reduces each channel's
+stream by D = 2^k (k = 0 to 16) in sample, peak-detect or boxcar mode, so that
+the controller's 16,384 samples per channel can hold up to 65,536 times the
+1.14 us they hold at full rate. It converts the timestamps of Crescent-TDC's
+trigger-position bus and of the trigger engine's records to the decimated
+time base, so the controller aligns its records to the decimated samples with
+the sub-sample phase in the header. Crescent-TDC and the trigger engine keep
+seeing the full-rate stream.
+
+```
+ adc words  +-----------------+ q+1 +-----------------+ q+4 +-------------------+ q+8
+ ---------->|       in        |---->|     reduce      |---->|       pack        |---> adc_valid_o,
+ valid,     | input register, |     | per channel:    |     | placement, w,     |     adc_cycle_o,
+ cycle      | contiguity, E,  |     | tree, across-   |     | w_last and drops, |     adc_word_o
+            | partial words   |     | cycle sums,     |     | output register   |
+            +--+-----------+--+     | rounding        |     +---------^---------+
+               | E         |        +-----------------+               |
+               |           +------------------------------------------+ interval state and E, q+4
+ tp_i, trig_i +v----------------+                                                 p+8
+ ------------>|       ts        |------------------------------------------------------> tp_o, trig_o
+              | boxcar offset,  |
+              | epoch, shift    |
+              +-----------------+
+ APB4 -----> regs: MODE, K, ENABLE and their rules, status, counters, interrupts ---> irq_o
+```
+
+Features:
+
+- Large build with four ADC channels and eight TDC lanes, small build with
+  two and two, from the `NumCh` and `NumTdc` parameters of `ctdc_dec_top`.
+  The outputs connect unchanged to the controller's inputs.
+- Sample, peak-detect (the minimum and maximum of every 2D samples as a pair)
+  and boxcar (the mean of D samples rounded half up) modes for every k from 0
+  to 16 (peak detect from 1), with an in-word reduction tree and an
+  across-cycle accumulation beyond one word. Every word of every channel is
+  taken in every cycle, with no ready.
+- An extended time whose low 48 bits are always the newest valid word's cycle
+  and whose 16-bit wrap count steps only across the wrap, so decimated word
+  numbers and converted timestamps continue across the 48-bit wrap.
+- Exactly one output word for each aligned interval of D contiguous words,
+  8 cycles after its last word. Intervals broken by a gap or jump are
+  discarded and counted, and the interval after an unsent one is dropped when
+  its number follows the last one sent, so the controller always sees a jump.
+- Conversion of every TDC lane and the engine record in every cycle, 8 cycles
+  after presentation: peak-detect triggers mapped to the first sample of
+  their pair and boxcar triggers to the middle of their D samples, every other
+  field unchanged. A converted timestamp resolves 2^(k - 24) T_ref, 8.7 ps at
+  k = 16.
+- MODE and K written only while disabled, a consistency check at ENABLE,
+  four counters and two interrupts.
+
+The ports, registers and timing are specified in Acquisition decimator
+interface (`doc/dec_interface.rst`), the units in Acquisition decimator
+microarchitecture (`doc/dec_microarchitecture.rst`), and the software
+register header is `sw/ctdc_dec_regs.h`. The file list is `rtl/ctdc_dec.f`.
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, file lists `rtl/ctdc.f` (Crescent-TDC), `rtl/ctdc_trig.f` (trigger engine) and `rtl/ctdc_acq.f` (acquisition controller), lint waivers in `rtl/lint/` |
+| `rtl/` | SystemVerilog RTL, file lists `rtl/ctdc.f` (Crescent-TDC), `rtl/ctdc_trig.f` (trigger engine), `rtl/ctdc_acq.f` (acquisition controller) and `rtl/ctdc_dec.f` (acquisition decimator), lint waivers in `rtl/lint/` |
 | `dv/tb/` | top-level testbenches: macro, ADC, APB and stream BFMs, reference models, scoreboards |
 | `dv/tests/` | test tasks and run lists, known issues in `known_issues.list` |
-| `dv/unit/` | own testbenches of the histogram engine, the sort network, the trigger engine's prefix, width, serial, interpolation and register units, and the acquisition controller's delay, trigger, writer, readout and register units |
+| `dv/unit/` | own testbenches of the histogram engine, the sort network, the trigger engine's prefix, width, serial, interpolation and register units, the acquisition controller's delay, trigger, writer, readout and register units, and the decimator's reduction, conversion and register units |
 | `dv/gate/` | gate-level testbench for Icarus and the behavioural models of the ASAP7 macros |
-| `dv/scripts/` | NumPy recomputation of histograms, error statistics, trigger records and acquisition records |
+| `dv/scripts/` | NumPy recomputation of histograms, error statistics, trigger records, acquisition records and decimated words and timestamps |
 | `dv/mutants/` | the mutant table |
 | `doc/` | interface and microarchitecture of each block, design review, verification, formal proofs |
 | `formal/` | SymbiYosys harnesses, bound simulation checkers, eqy equivalence checks |
@@ -228,14 +294,14 @@ and need `FLOW_HOME` (the OpenROAD flow scripts) where they use the flow.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds of the three tops, the check of the generated reciprocal table, and the check of the acquisition controller's C header against its register map |
-| `make elab` | Yosys elaboration of both builds of the three tops with no latch, loop, undriven or multiply driven net |
-| `make test` | every run in `dv/tests/regress.list`, `regress_b.list`, `trig_unit.list`, `trig_regress.list`, `acq_unit.list`, `acq_regress.list`, `acq_regress_b.list` and `sys_regress.list`, both builds, with assertions on and random initial state (`COVERAGE=1` adds coverage) |
+| `make lint` | Verilator `-Wall` and slang on both builds of the four tops, the check of the generated reciprocal table, and the checks of the acquisition controller's and the decimator's C headers against their register maps |
+| `make elab` | Yosys elaboration of both builds of the four tops with no latch, loop, undriven or multiply driven net |
+| `make test` | every run in `dv/tests/regress.list`, `regress_b.list`, `trig_unit.list`, `trig_regress.list`, `acq_unit.list`, `acq_regress.list`, `acq_regress_b.list`, `sys_regress.list`, `dec_unit.list`, `dec_regress.list` and `sys_dec_regress.list`, both builds, with assertions on and random initial state (`COVERAGE=1` adds coverage) |
 | `make coverage` | the same runs with line, branch and cover-point coverage, checked against the targets for each block |
 | `make formal` | every SymbiYosys proof in `formal/` and the eqy equivalence checks of the waived mutants |
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test |
 | `make test-long` | the long tier in `dv/tests/regress_long.list` |
-| `make synth BUILD_SIZE=large` | synthesis for ASAP7 and timing at 450 MHz at the slow corner, before placement (`small` for the small build, `UNIT=ctdc_trig_top` for the trigger engine, `UNIT=ctdc_acq_top` for the acquisition controller) |
+| `make synth BUILD_SIZE=large` | synthesis for ASAP7 and timing at 450 MHz at the slow corner, before placement (`small` for the small build, `UNIT=ctdc_trig_top` for the trigger engine, `UNIT=ctdc_acq_top` for the acquisition controller, `UNIT=ctdc_dec_top` for the decimator) |
 | `make pnr` | layout of the seven units one by one at the small-build parameters (`UNIT=ctdc_drift` for one, `UNIT=ctdc_top` for the whole block, `UNIT=ctdc_trig_top BUILD_SIZE=large` for the whole trigger engine, `UNIT=ctdc_acq_top` for the whole acquisition controller), each ended by the report check `syn/check.py` |
 | `make pnr-acq` | layout of the acquisition controller's seven units one by one at the small-build parameters, each ended by `syn/check.py` (`ROUTE_CORES` sets the detailed router's threads of any layout) |
 | `make gate` | the synthesized small-build netlists of Crescent-TDC, the trigger engine and the acquisition controller in Icarus from an unknown state, each on one top-level test (`UNIT=` selects one) |
