@@ -58,7 +58,7 @@ q + 2   ``ctdc_dec_reduce`` tree A               tree levels 1 to 3 of every cha
 q + 3   ``ctdc_dec_in``     step, high half      up and down steps of the wrap count
 q + 3   ``ctdc_dec_reduce`` tree B               tree levels 4 and 5
 q + 4   ``ctdc_dec_in``     ``ext_o``, slot      E after the word, the interval state delayed to meet it
-q + 4   ``ctdc_dec_reduce`` samples              rounded samples, accumulator
+q + 4   ``ctdc_dec_reduce`` samples              samples, accumulator
 q + 5   ``ctdc_dec_pack``   number, pad 1        w = E >> k, the samples with their lane mask
 q + 6   ``ctdc_dec_pack``   compare, pad 2       halves of w compared with w_last + 1, low half of w + 1
 q + 7   ``ctdc_dec_pack``   decision, build      send or drop, w_last + 1, samples placed into their lanes
@@ -75,9 +75,15 @@ elaboration.
 Every word carries its MODE and K from the input register to the output. The
 reduction keeps them with its own control, and the input unit keeps them in
 the interval state beside the cycle position. Data registers that are only
-read under a valid (the input words, tree stages, samples, pad stages and the
-build register) have no reset. The output register is reset because its
-outputs read 0 after reset.
+read under a valid (the input words, tree stages, accumulator, samples, pad
+stages and the build register) have no reset. The output register is reset
+because its outputs read 0 after reset.
+
+The word registers cannot be fewer. At k = 0 every word is a complete interval
+that leaves unchanged, so in any cycle the words of the last eight cycles are
+all held somewhere, and the path needs eight registers of NumCh x 256 bits
+(the input register included) however the stages are arranged. Most of the
+rest of the area is in the tree and in the placement multiplexers.
 
 Input and extended time
 -----------------------
@@ -125,25 +131,41 @@ read it in cycle n + 1, so it shows the words presented up to cycle n - 3.
 Reduction
 ---------
 
-Each channel reduces its word in place in a 32-entry array of 13-bit entries.
-Level l merges neighbouring groups of 2^(l-1) entries:
+Each channel runs a five-level tree over its word. Level l takes every group
+of 2^l lanes and forms, from the results of its two halves,
 
-* In boxcar, the first entry of a group takes the sum of the first entries of
-  its two halves.
-* In peak detect, level 1 orders each pair of lanes (minimum in the even
-  entry, maximum in the odd one). At higher levels the first entry takes the
-  smaller minimum and the entry half a group on takes the larger maximum,
-  from the entries a quarter group into each half.
-* In sample mode nothing merges, since the picked sample is the first lane of
-  its group and stays in place.
+* the sum, with its exact width of 8 + l bits,
+* the minimum and the maximum. Level 1 orders each pair of lanes, and higher
+  levels take the smaller of the two minimums and the larger of the two
+  maximums.
 
-Boxcar merges levels 1 to min(k, 5) and peak detect levels 1 to min(k + 1, 5).
-After the tree, value v of a word (a sample, or the minimum and maximum of
-pair v / 2 in peak detect) sits in entry v << k while the group fits in a
-word. Levels 1 to 3 are in tree stage A and levels 4 and 5 in tree stage B,
-so a stage holds at most three 8-bit compares or adds of up to 11 bits in
-series. Upper bits of entries that can only carry 8 bits are constant and are
-removed by synthesis.
+Both results are formed in every mode. Each compare is made on two 4-bit
+halves (below in the high half, or equal there and below in the low half),
+which maps to fewer cells than one 8-bit compare. Levels 1 to 3 are in tree
+stage A and levels 4 and 5 in tree stage B, so a stage holds at most three
+compares or adds of up to 13 bits in series.
+
+The stage registers hold one 8-bit entry per lane. Value v of a word (a
+sample, or the minimum and maximum of pair v / 2 in peak detect) sits in entry
+v << k while the group fits in a word, and the entries between the values
+are never read. Odd entries only ever hold their own lane, and the others
+have a multiplexer in front that picks the level of the setting:
+
+======== ===================================================================
+Mode     Entry v << k after the tree
+======== ===================================================================
+sample   lane v << k itself
+peak     minimum (v even) or maximum (v odd) of level k + 1
+boxcar   the rounded level-k sum, (sum + D/2) >> k
+======== ===================================================================
+
+While the group fits in a word, every level-1 add takes a carry of 1, brought
+in through a low bit of ones on both operands so that it stays one add. A
+level-l sum then exceeds the sum of its lanes by 2^(l-1), which is D/2 at
+l = k, and the rounded mean is the bit select (sum >> k)[7:0]. No entry needs
+a rounding adder. The four entries at multiples of 8 keep three more bits in
+tree stage A for the 8-lane sums that levels 4 and 5 add, and entry 0 keeps
+the whole 13-bit word sum in tree stage B for the accumulator.
 
 Accumulation across words
 -------------------------
@@ -166,9 +188,11 @@ The result goes to entries 0 and 16, and the samples are valid only at the
 group's last word. Starting the boxcar sum at D/2 leaves only a bit
 select, (sum >> k)[7:0], for the rounding, so the stage holds one add.
 
-In-word boxcar samples (k = 1 to 4) are rounded in the same stage as
-((sum >> (k - 1)) + 1) >> 1, which equals (sum + D/2) >> k and needs a 9-bit
-increment per entry. At k = 0 the lanes pass unchanged.
+Across words the level-1 carry is 0, so the word sums are exact and only the
+accumulator adds D/2, once per group. The accumulator has no reset. It is read
+only after the first word of a group has loaded it, and a group that began
+before a reset belongs to an interval that is never sent. At k = 0 the lanes
+pass unchanged.
 
 The unit testbench ``tb_ctdc_dec_reduce`` checks these samples in their
 entries against a sequential model of every lane group, in every mode at k = 0

@@ -28,13 +28,15 @@ module ctdc_dec_reduce
 
   `include "ctdc_assert.svh"
 
-  localparam int unsigned Levels = WordLog2;
-  localparam int unsigned FirstLevels = 3;  // levels in the first tree stage
+  localparam int unsigned Groups8 = Lanes / 8;  // entries that hold a sum of eight lanes
   localparam int unsigned PeakEntry = Lanes / 2;  // maximum of a whole word in peak detect
 
-  typedef sum_t [Lanes-1:0] tree_t;
   typedef logic [KMax-1:0] pos_t;
-  typedef logic [SampleW:0] top_t;  // an in-word sum shifted to 9 bits for rounding
+  typedef logic [SampleW:0] sum1_t;  // two lanes
+  typedef logic [SampleW+1:0] sum2_t;  // four lanes
+  typedef logic [SampleW+2:0] sum3_t;  // eight lanes
+  typedef logic [SampleW+3:0] sum4_t;  // sixteen lanes
+  typedef logic [SampleW+2:SampleW] top_t;  // bits of an eight-lane sum above the sample
 
   // Setting and position of a word in the reduction
   typedef struct packed {
@@ -46,80 +48,37 @@ module ctdc_dec_reduce
     logic      group_last;
   } ctrl_t;
 
-  // Merges adjacent groups of 2^(level - 1) entries. A sum stays in the group's first entry. In
-  // peak detect the minimum stays there and the maximum moves to the entry half a group on.
-  function automatic tree_t merge_level(tree_t entry, int unsigned level, dec_mode_e mode);
-    tree_t       merged;
-    int unsigned span;
-    int unsigned half;
-    int unsigned quarter;
-    sample_t     left;
-    sample_t     right;
-    sample_t     low;
-    sample_t     high;
-    merged  = entry;
-    span    = 1 << level;
-    half    = span >> 1;
-    quarter = half >> 1;
-    for (int unsigned base = 0; base < Lanes; base += span) begin
-      if (mode == DecBoxcar) begin
-        merged[base] = entry[base] + entry[base+half];
-      end else if (mode == DecPeak && level == 1) begin
-        left = sample_t'(entry[base]);
-        right = sample_t'(entry[base+1]);
-        low = right < left ? right : left;
-        high = right < left ? left : right;
-        merged[base] = sum_t'(low);
-        merged[base+1] = sum_t'(high);
-      end else if (mode == DecPeak) begin
-        left              = sample_t'(entry[base]);
-        right             = sample_t'(entry[base+half]);
-        low               = right < left ? right : left;
-        left              = sample_t'(entry[base+quarter]);
-        right             = sample_t'(entry[base+half+quarter]);
-        high              = right > left ? right : left;
-        merged[base]      = sum_t'(low);
-        merged[base+half] = sum_t'(high);
-      end
-    end
-    return merged;
+  // Compared in two halves, which maps to fewer cells than one 8-bit compare
+  function automatic logic below(sample_t left, sample_t right);
+    localparam int unsigned HalfW = SampleW / 2;
+    logic high_below;
+    logic high_equal;
+    logic low_below;
+    high_below = left[SampleW-1:HalfW] < right[SampleW-1:HalfW];
+    high_equal = left[SampleW-1:HalfW] == right[SampleW-1:HalfW];
+    low_below  = left[HalfW-1:0] < right[HalfW-1:0];
+    return high_below || (high_equal && low_below);
   endfunction
 
-  // (sum + D/2) >> k for an in-word sum, as ((sum >> (k - 1)) + 1) >> 1 so the add is 9 bits
-  function automatic sample_t round_word(sum_t sum, k_t k);
-    logic [1:0] shift;
-    top_t       top;
-    shift = 2'(k - k_t'(1));
-    top   = top_t'(sum >> shift);
-    return sample_t'((top + top_t'(1)) >> 1);
+  function automatic sample_t smaller(sample_t left, sample_t right);
+    return below(right, left) ? right : left;
   endfunction
 
-  // Largest in-word k for which an entry holds a boxcar sum
-  function automatic int unsigned in_word_level(int unsigned entry);
-    int unsigned level;
-    level = 0;
-    for (int unsigned step = 1; step < WordLog2; step++) begin
-      if (entry % (1 << step) == 0) level = step;
-    end
-    return level;
+  function automatic sample_t larger(sample_t left, sample_t right);
+    return below(left, right) ? right : left;
   endfunction
 
   // CONTROL AT THE INPUT
-  ctrl_t            ctrl_in;
-  logic  [Levels:1] combine;  // tree levels that merge their two halves
-  pos_t             group_mask;
-  logic             peak;
+  ctrl_t ctrl_in;
+  pos_t  group_mask;
+  logic  peak;
 
   assign peak = word_dec_i.mode == DecPeak;
 
   always_comb begin
     ctrl_in.valid = word_valid_i;
-    ctrl_in.mode  = word_dec_i.mode;
-    ctrl_in.k     = word_dec_i.k;
-    for (int unsigned level = 1; level <= Levels; level++) begin
-      combine[level] = (word_dec_i.mode == DecBoxcar && word_dec_i.k >= k_t'(level)) ||
-          (peak && word_dec_i.k >= k_t'(level - 1));
-    end
+    ctrl_in.mode = word_dec_i.mode;
+    ctrl_in.k = word_dec_i.k;
     ctrl_in.across = word_dec_i.k >= k_t'(peak ? WordLog2 - 1 : WordLog2);
     // Words per group are 2^(k - 5), or 2^(k - 4) in peak detect.
     group_mask = pos_t'((32'd1 << (word_dec_i.k - k_t'(peak ? WordLog2 - 1 : WordLog2))) - 32'd1);
@@ -127,20 +86,80 @@ module ctdc_dec_reduce
     ctrl_in.group_last = (word_pos_i & group_mask) == group_mask;
   end
 
-  // TREE, FIRST STAGE
-  ctrl_t             tree_a_ctrl_q;
-  logic  [ Levels:1] tree_a_combine_q;
-  tree_t [NumCh-1:0] tree_a_q;
-  tree_t [NumCh-1:0] tree_a_d;
+  // TREE, LEVELS 1 TO 3
+  // While a sample fits in a word, every level-1 sum carries an extra 1, so a level-l sum exceeds
+  // its lanes by 2^(l-1) and its rounded mean is a bit select. The 1 comes in through a low bit
+  // on both operands, so the add stays one add. Across words the sums are exact and the
+  // accumulator adds D/2 instead. The entries between the values are never read.
+  logic                             box_a;
+  logic                             carry_in;
+  sample_t [NumCh-1:0][  Lanes-1:0] tree_a_d;
+  top_t    [NumCh-1:0][Groups8-1:0] tree_a_top_d;
+  ctrl_t                            tree_a_ctrl_q;
+  sample_t [NumCh-1:0][  Lanes-1:0] tree_a_q;
+  top_t    [NumCh-1:0][Groups8-1:0] tree_a_top_q;
+
+  assign box_a    = word_dec_i.mode == DecBoxcar && word_dec_i.k != '0;
+  assign carry_in = !ctrl_in.across;
 
   always_comb begin
     for (int unsigned ch = 0; ch < NumCh; ch++) begin
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        tree_a_d[ch][lane] = sum_t'(word_i[ch][lane]);
+      sum1_t   [Lanes/2-1:0] sum1;
+      sum2_t   [Lanes/4-1:0] sum2;
+      sum3_t   [Lanes/8-1:0] sum3;
+      sample_t [Lanes/2-1:0] low1;
+      sample_t [Lanes/2-1:0] high1;
+      sample_t [Lanes/4-1:0] low2;
+      sample_t [Lanes/4-1:0] high2;
+      sample_t [Lanes/8-1:0] low3;
+      sample_t [Lanes/8-1:0] high3;
+
+      for (int unsigned pair = 0; pair < Lanes / 2; pair++) begin
+        sum1[pair] = sum1_t'((sum2_t'({word_i[ch][2*pair], carry_in}) +
+            sum2_t'({word_i[ch][2*pair+1], carry_in})) >> 1);
+        low1[pair] = smaller(word_i[ch][2*pair], word_i[ch][2*pair+1]);
+        high1[pair] = larger(word_i[ch][2*pair], word_i[ch][2*pair+1]);
       end
-      for (int unsigned level = 1; level <= FirstLevels; level++) begin
-        if (combine[level]) begin
-          tree_a_d[ch] = merge_level(tree_a_d[ch], level, ctrl_in.mode);
+      for (int unsigned quad = 0; quad < Lanes / 4; quad++) begin
+        sum2[quad]  = sum2_t'(sum1[2*quad]) + sum2_t'(sum1[2*quad+1]);
+        low2[quad]  = smaller(low1[2*quad], low1[2*quad+1]);
+        high2[quad] = larger(high1[2*quad], high1[2*quad+1]);
+      end
+      for (int unsigned oct = 0; oct < Lanes / 8; oct++) begin
+        sum3[oct]  = sum3_t'(sum2[2*oct]) + sum3_t'(sum2[2*oct+1]);
+        low3[oct]  = smaller(low2[2*oct], low2[2*oct+1]);
+        high3[oct] = larger(high2[2*oct], high2[2*oct+1]);
+      end
+
+      // Odd entries only ever hold their own lane.
+      tree_a_d[ch] = word_i[ch];
+      tree_a_top_d[ch] = '0;
+      for (int unsigned entry = 2; entry < Lanes; entry += 4) begin
+        if (box_a) begin
+          tree_a_d[ch][entry] = sample_t'(sum1[entry/2] >> 1);
+        end else if (peak) begin
+          tree_a_d[ch][entry] = high2[entry/4];
+        end
+      end
+      for (int unsigned entry = 4; entry < Lanes; entry += 8) begin
+        if (box_a) begin
+          tree_a_d[ch][entry] = word_dec_i.k == k_t'(1) ? sample_t'(sum1[entry/2] >> 1) :
+              sample_t'(sum2[entry/4] >> 2);
+        end else if (peak) begin
+          tree_a_d[ch][entry] = word_dec_i.k == k_t'(1) ? low2[entry/4] : high3[entry/8];
+        end
+      end
+      for (int unsigned oct = 0; oct < Groups8; oct++) begin
+        if (box_a) begin
+          if (word_dec_i.k == k_t'(1)) begin
+            tree_a_d[ch][8*oct] = sample_t'(sum1[4*oct] >> 1);
+          end else if (word_dec_i.k == k_t'(2)) begin
+            tree_a_d[ch][8*oct] = sample_t'(sum2[2*oct] >> 2);
+          end else begin
+            {tree_a_top_d[ch][oct], tree_a_d[ch][8*oct]} = sum3[oct];
+          end
+        end else if (peak) begin
+          tree_a_d[ch][8*oct] = word_dec_i.k == k_t'(1) ? low2[2*oct] : low3[oct];
         end
       end
     end
@@ -148,29 +167,78 @@ module ctdc_dec_reduce
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tree_a_ctrl_q    <= '0;
-      tree_a_combine_q <= '0;
+      tree_a_ctrl_q <= '0;
     end else begin
-      tree_a_ctrl_q    <= ctrl_in;
-      tree_a_combine_q <= combine;
+      tree_a_ctrl_q <= ctrl_in;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    tree_a_q <= tree_a_d;
+    tree_a_q     <= tree_a_d;
+    tree_a_top_q <= tree_a_top_d;
   end
 
-  // TREE, SECOND STAGE
-  ctrl_t             tree_b_ctrl_q;
-  tree_t [NumCh-1:0] tree_b_q;
-  tree_t [NumCh-1:0] tree_b_d;
+  // TREE, LEVELS 4 AND 5
+  // Only entries 0, 8, 16 and 24 change. Entry 0 keeps the whole 13-bit sum for the accumulator.
+  logic                           box_b;
+  logic                           peak_b;
+  sample_t [NumCh-1:0][Lanes-1:0] tree_b_d;
+  sum_t    [NumCh-1:0]            tree_b_sum_d;
+  ctrl_t                          tree_b_ctrl_q;
+  sample_t [NumCh-1:0][Lanes-1:0] tree_b_q;
+  sum_t    [NumCh-1:0]            tree_b_sum_q;  // entry 0 with its upper bits
+
+  assign box_b  = tree_a_ctrl_q.mode == DecBoxcar && tree_a_ctrl_q.k >= k_t'(3);
+  assign peak_b = tree_a_ctrl_q.mode == DecPeak && tree_a_ctrl_q.k >= k_t'(3);
 
   always_comb begin
     for (int unsigned ch = 0; ch < NumCh; ch++) begin
+      sum3_t   [Groups8-1:0] sum3;
+      sum4_t   [        1:0] sum4;
+      sum_t                  sum5;
+      sample_t [        1:0] low4;
+      sample_t [        1:0] high4;
+      sample_t               low5;
+      sample_t               high5;
+
+      for (int unsigned oct = 0; oct < Groups8; oct++) begin
+        sum3[oct] = {tree_a_top_q[ch][oct], tree_a_q[ch][8*oct]};
+      end
+      for (int unsigned half = 0; half < 2; half++) begin
+        sum4[half]  = sum4_t'(sum3[2*half]) + sum4_t'(sum3[2*half+1]);
+        low4[half]  = smaller(tree_a_q[ch][16*half], tree_a_q[ch][16*half+8]);
+        high4[half] = larger(tree_a_q[ch][16*half+4], tree_a_q[ch][16*half+12]);
+      end
+      sum5 = sum_t'(sum4[0]) + sum_t'(sum4[1]);
+      low5 = smaller(low4[0], low4[1]);
+      high5 = larger(high4[0], high4[1]);
+
       tree_b_d[ch] = tree_a_q[ch];
-      for (int unsigned level = FirstLevels + 1; level <= Levels; level++) begin
-        if (tree_a_combine_q[level]) begin
-          tree_b_d[ch] = merge_level(tree_b_d[ch], level, tree_a_ctrl_q.mode);
+      tree_b_sum_d[ch] = sum_t'(tree_a_q[ch][0]);
+      for (int unsigned half = 0; half < 2; half++) begin
+        if (box_b) begin
+          tree_b_d[ch][16*half+8] = sample_t'(sum3[2*half+1] >> 3);
+        end else if (peak_b) begin
+          tree_b_d[ch][16*half+8] = high4[half];
+        end
+      end
+      if (box_b) begin
+        if (tree_a_ctrl_q.k == k_t'(3)) begin
+          tree_b_d[ch][PeakEntry] = sample_t'(sum3[2] >> 3);
+          tree_b_sum_d[ch]        = sum_t'(sample_t'(sum3[0] >> 3));
+        end else if (tree_a_ctrl_q.k == k_t'(4)) begin
+          tree_b_d[ch][PeakEntry] = sample_t'(sum4[1] >> 4);
+          tree_b_sum_d[ch]        = sum_t'(sample_t'(sum4[0] >> 4));
+        end else begin
+          tree_b_sum_d[ch] = sum5;
+        end
+      end else if (peak_b) begin
+        if (tree_a_ctrl_q.k == k_t'(3)) begin
+          tree_b_d[ch][PeakEntry] = low4[1];
+          tree_b_sum_d[ch]        = sum_t'(low4[0]);
+        end else begin
+          tree_b_d[ch][PeakEntry] = high5;
+          tree_b_sum_d[ch]        = sum_t'(low5);
         end
       end
     end
@@ -184,11 +252,13 @@ module ctdc_dec_reduce
     end
   end
 
+  // Entry 0 lives in tree_b_sum_q.
   always_ff @(posedge clk_i) begin
-    tree_b_q <= tree_b_d;
+    tree_b_q     <= tree_b_d;
+    tree_b_sum_q <= tree_b_sum_d;
   end
 
-  // ACCUMULATION AND ROUNDING
+  // ACCUMULATION
   // A boxcar group starts from D/2, so its sum is rounded by the bit select alone.
   ctrl_t               ctrl;
   acc_t                bias;
@@ -208,35 +278,27 @@ module ctdc_dec_reduce
       sample_t word_low;
       sample_t word_high;
       acc_t    sum;
-      word_low       = sample_t'(tree_b_q[ch][0]);
-      word_high      = sample_t'(tree_b_q[ch][PeakEntry]);
-      sum            = (ctrl.group_first ? bias : acc_low_q[ch]) + acc_t'(tree_b_q[ch][0]);
+      word_low       = sample_t'(tree_b_sum_q[ch]);
+      word_high      = tree_b_q[ch][PeakEntry];
+      sum            = (ctrl.group_first ? bias : acc_low_q[ch]) + acc_t'(tree_b_sum_q[ch]);
       acc_high_d[ch] = word_high;
       if (ctrl.mode == DecBoxcar) begin
         acc_low_d[ch] = sum;
       end else if (ctrl.mode == DecPeak) begin
-        if (!ctrl.group_first && sample_t'(acc_low_q[ch]) < word_low) begin
+        if (!ctrl.group_first && below(sample_t'(acc_low_q[ch]), word_low)) begin
           acc_low_d[ch] = acc_low_q[ch];
         end else begin
           acc_low_d[ch] = acc_t'(word_low);
         end
-        if (!ctrl.group_first && acc_high_q[ch] > word_high) begin
+        if (!ctrl.group_first && below(word_high, acc_high_q[ch])) begin
           acc_high_d[ch] = acc_high_q[ch];
         end
       end else begin
         acc_low_d[ch] = ctrl.group_first ? acc_t'(word_low) : acc_low_q[ch];
       end
 
-      // Only entries that hold an in-word boxcar sum for some k get a rounder, sized for that k.
-      for (int unsigned entry = 0; entry < Lanes; entry++) begin
-        k_t round_k;
-        round_k = ctrl.k > k_t'(in_word_level(entry)) ? k_t'(in_word_level(entry)) : ctrl.k;
-        if (in_word_level(entry) != 0 && ctrl.mode == DecBoxcar && ctrl.k != '0) begin
-          result_d[ch][entry] = round_word(tree_b_q[ch][entry], round_k);
-        end else begin
-          result_d[ch][entry] = sample_t'(tree_b_q[ch][entry]);
-        end
-      end
+      result_d[ch]    = tree_b_q[ch];
+      result_d[ch][0] = word_low;
       if (ctrl.across) begin
         result_d[ch][0] = ctrl.mode == DecBoxcar ? sample_t'(sum >> ctrl.k) :
             sample_t'(acc_low_d[ch]);
@@ -245,16 +307,18 @@ module ctdc_dec_reduce
     end
   end
 
+  // The accumulator is read only after a group's first word has loaded it.
+  always_ff @(posedge clk_i) begin
+    if (ctrl.valid && ctrl.across) begin
+      acc_low_q  <= acc_low_d;
+      acc_high_q <= acc_high_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_low_q      <= '0;
-      acc_high_q     <= '0;
       result_valid_q <= 1'b0;
     end else begin
-      if (ctrl.valid && ctrl.across) begin
-        acc_low_q  <= acc_low_d;
-        acc_high_q <= acc_high_d;
-      end
       result_valid_q <= ctrl.valid && (!ctrl.across || ctrl.group_last);
     end
   end
