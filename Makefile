@@ -29,7 +29,7 @@ RUN_LISTS  := dv/tests/regress.list dv/tests/regress_b.list dv/tests/trig_unit.l
               dv/tests/dec_regress.list dv/tests/sys_dec_regress.list
 
 # Units whose own tests pass take part in the mutant run.
-MUTANT_UNITS ?= ingress,lut,drift,merge,hist,cdf,seq,trig_front,trig_width,trig_serial,trig_accept,trig_interp,trig_regs,acq_trig,acq_delay,acq_write,acq_seg,acq_mem,acq_read,acq_regs
+MUTANT_UNITS ?= ingress,lut,drift,merge,hist,cdf,seq,trig_front,trig_width,trig_serial,trig_accept,trig_interp,trig_regs,acq_trig,acq_delay,acq_write,acq_seg,acq_mem,acq_read,acq_regs,dec_in,dec_reduce,dec_pack,dec_ts,dec_regs
 
 # The CI regression is the coverage run. The mutant rows come after it, so that every mutant
 # build finds the unchanged objects in the compiler cache. The proofs use little more than one

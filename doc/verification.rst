@@ -190,7 +190,9 @@ List                            Target             Runs
                                                    register, table-load and corner tests
 ``dv/tests/regress_long.list``  ``make test-long`` ``cal_accuracy`` and ``drift`` on all
                                                    eight channels, 1,000 calibrated swaps
-                                                   in ``cal_swaps`` on the small build
+                                                   in ``cal_swaps`` on the small build, and
+                                                   the controller's ``acq_dec_paused_k16``
+                                                   on both builds
 =============================== ================== ==========================================
 
 The long tier is not part of CI. It runs with a wall-clock limit of 4,000 s per
@@ -836,8 +838,9 @@ Test                       Checks
                            its engine trigger at the crossing, and its header carries the
                            engine's timestamp
 ``acq_system_pattern``     the same on the pattern samples with the full scoreboard
-``acq_dec_paused_k1`` to   paused input at k 1, 3, 5, 10 and 16 with pauses of every length:
-``acq_dec_paused_k16``     triggers judged before (d = -1) and after their words, a record
+``acq_dec_paused_k1`` to   paused input at k 1, 3, 5, 10 and 16 with pauses of every length
+``acq_dec_paused_k16``     (k 16, 3.5 M cycles a run, in ``regress_long.list``):
+                           triggers judged before (d = -1) and after their words, a record
                            accepted in a pause that closes at once, busy in a pause, a jump
                            in the pre-window, after the accept and in cycles p + 4 to j, the
                            first word after a DELAY write, records across pauses, dead time
@@ -866,7 +869,8 @@ Run lists
 
 ``dv/tests/acq_unit.list`` runs the unit testbenches, and
 ``dv/tests/acq_regress.list`` and ``dv/tests/acq_regress_b.list`` run every
-top-level test on both builds. ``scripts/regress.sh`` builds the controller's
+top-level test on both builds but ``acq_dec_paused_k16``, whose two runs of
+3.5 M cycles each took about 4 minutes apiece and are in the long tier. ``scripts/regress.sh`` builds the controller's
 testbench for lines named ``acq_*`` and a unit testbench for ``unit_acq_*``.
 
 System test of Crescent-TDC and the acquisition controller

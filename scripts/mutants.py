@@ -164,8 +164,12 @@ def candidates():
                 lines = handle.readlines()
             checker = 0
             macro = 0
+            open_parens = 0  # of an assertion or cover macro that goes on past its first line
             for number, text in enumerate(lines, 1):
                 body = text.split("//")[0].rstrip()
+                if open_parens or re.match(r"\s*`CTDC_", body):
+                    open_parens = max(0, open_parens + body.count("(") - body.count(")"))
+                    continue
                 # Code that only feeds the assertions is not part of the design.
                 if re.match(r"\s*`ifdef\s+CTDC_ASSERTIONS_ON", body):
                     checker += 1

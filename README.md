@@ -50,6 +50,11 @@ trigger-position bus into the controller. The known-issues list
 holds no data corruption, hang or missing feature of any of the three
 blocks.
 
+The acquisition decimator below, with the controller's DEC setting (the
+controller's ID now reads 0x41510101, version 1.1), is built and tested but
+not yet released. Its proofs, the gate-level check of its netlist and its
+layout are not done (see the known issues).
+
 The tools were Verilator 5.052, slang 11.0, Yosys 0.69 with its slang front
 end, SymbiYosys 0.68 with eqy and the yices, bitwuzla, boolector and abc
 engines, Icarus Verilog 13.0, Python 3 with NumPy, gcc for the register header
