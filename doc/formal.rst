@@ -1082,3 +1082,25 @@ Proof                      Status Time
 ``ctdc_acq_stream_order``  PASS   40 s
 ``ctdc_acq_stream_data``   PASS   43 s
 ========================== ====== =====
+
+Acquisition decimator
+---------------------
+
+The decimator has one proof so far, the miter behind its mutant waiver. Its
+invariants (the extended time, one output word per interval, the conversion's
+order and the bounds of boxcar and peak samples) are checked in simulation by
+the units' assertions and are not yet proved.
+
+=== ========================== ========================================= ===== ========
+Row File                       Mutant                                    Depth Engine
+=== ========================== ========================================= ===== ========
+M73 ``ctdc_dec_m73.sby``       placement threshold ``>=`` made ``>``     2     yices
+=== ========================== ========================================= ===== ========
+
+* M73. ``ctdc_dec_pack`` and its mutant copy, built from the mutant table at
+  run time like the other miters, take the same free inputs, with one channel.
+  The changed line only chooses the lane group and the shift of a cycle's
+  samples from this cycle's setting, so the proof asserts that this placement
+  is the same in both copies in every cycle. At k = 5 (k = 4 in peak detect)
+  both branches of the choice give the same group and shift. With the copy's
+  threshold moved one step further instead, the same proof fails at once.

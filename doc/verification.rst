@@ -226,22 +226,24 @@ Cover points take no waiver.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 64 one-line faults, 32 in
-control logic and 32 in data logic. The first draw of 30 rows gave four or five
+The mutant table ``dv/mutants/mutants.tsv`` holds 74 one-line faults, 37 in
+control logic and 37 in data logic. The first draw of 30 rows gave four or five
 to each of the seven units. Two later draws were restricted to named files with
 ``scripts/mutants.py draw --files``, and each took half its rows from control
 logic. They added six rows from the interrupt and LUT window parts of the
 register block (M31 to M36) and two from the check of a loaded table (M37 and
 M38). Six more draws took two rows, one of each kind, from each unit of the
-trigger engine (M39 to M50), and seven more from each unit of the acquisition
-controller (M51 to M64). The lines were drawn with ``shuf`` from a fixed
+trigger engine (M39 to M50), seven more from each unit of the acquisition
+controller (M51 to M64), and five more from each unit of the acquisition
+decimator (M65 to M74). The lines were drawn with ``shuf`` from a fixed
 random source, and each fault was taken from a fixed list of operators. Each
 row gives the file, line, old text, new text, the run-list line of the test
 that catches it and, for a survivor, the reason it is waived. Later draws only
 add rows.
 
-The draw leaves out the assertion sections and the macro branch of the RAM
-wrappers (``CTDC_ASAP7``), which no simulation compiles. ``ctdc_lane_stage``
+The draw leaves out the assertion sections, every line of an assertion or
+cover macro, and the macro branch of the RAM wrappers (``CTDC_ASAP7``), which
+no simulation compiles. ``ctdc_lane_stage``
 and the behavioural model of ``ctdc_ram_2p`` hold no line that an operator of
 the list changes, so they have no row. The rows of the later draws failed their
 tests as follows.
@@ -296,19 +298,44 @@ Row Line                           Kind    Test
 === ============================== ======= ==================================
 M51 ``ctdc_acq_trig.sv:168``       data    ``unit_acq_trig large 1``
 M52 ``ctdc_acq_trig.sv:176``       control ``unit_acq_trig large 1``
-M53 ``ctdc_acq_delay.sv:88``       control ``unit_acq_delay large 1``
-M54 ``ctdc_acq_delay.sv:154``      data    ``unit_acq_delay large 1``
-M55 ``ctdc_acq_write.sv:355``      data    ``unit_acq_write large 1``
-M56 ``ctdc_acq_write.sv:368``      control ``unit_acq_write large 1``
+M53 ``ctdc_acq_delay.sv:97``       control ``unit_acq_delay large 1``
+M54 ``ctdc_acq_delay.sv:163``      data    ``unit_acq_delay large 1``
+M55 ``ctdc_acq_write.sv:383``      data    ``unit_acq_write large 1``
+M56 ``ctdc_acq_write.sv:396``      control ``unit_acq_write large 1``
 M57 ``ctdc_acq_seg.sv:120``        data    ``unit_acq_write large 1``
 M58 ``ctdc_acq_seg.sv:147``        control ``unit_acq_write large 1``
 M59 ``ctdc_acq_mem.sv:45``         control ``acq_smoke large 1``
 M60 ``ctdc_acq_mem.sv:50``         data    survives, waived with a proof
-M61 ``ctdc_acq_read.sv:261``       control ``unit_acq_read large 1``
-M62 ``ctdc_acq_read.sv:274``       data    ``unit_acq_read large 1``
-M63 ``ctdc_acq_regs.sv:355``       data    ``unit_acq_regs large 1``
+M61 ``ctdc_acq_read.sv:264``       control ``unit_acq_read large 1``
+M62 ``ctdc_acq_read.sv:277``       data    ``unit_acq_read large 1``
+M63 ``ctdc_acq_regs.sv:378``       data    ``unit_acq_regs large 1``
 M64 ``ctdc_acq_regs_stat.sv:122``  control survives, waived with a proof
 === ============================== ======= ==================================
+
+The decimator's rows run against its top-level tests.
+
+=== ============================== ======= ==================================
+Row Line                           Kind    Test
+=== ============================== ======= ==================================
+M65 ``ctdc_dec_ts.sv:263``         data    ``dec_smoke large 501``
+M66 ``ctdc_dec_ts.sv:322``         control ``dec_smoke large 501``
+M67 ``ctdc_dec_regs.sv:234``       control ``dec_regs large 529``
+M68 ``ctdc_dec_regs.sv:287``       data    ``dec_smoke large 501``
+M69 ``ctdc_dec_in.sv:141``         control ``dec_smoke large 501``
+M70 ``ctdc_dec_in.sv:187``         data    ``dec_reset large 519``
+M71 ``ctdc_dec_reduce.sv:129``     data    ``dec_modes large 503``
+M72 ``ctdc_dec_reduce.sv:285``     control ``dec_modes large 503``
+M73 ``ctdc_dec_pack.sv:90``        control survives, waived with a proof
+M74 ``ctdc_dec_pack.sv:258``       data    ``dec_smoke large 501``
+=== ============================== ======= ==================================
+
+M70 resets the first stage of the wrap step to valid, so the first cycle after
+reset loads E and the first word then steps the count. It survived
+``dec_smoke``, so the last phase of ``dec_reset`` now starts the stream after a
+reset with a first word above 2^47, where the triggers' epochs show the step. M73 moves the boundary between the
+in-word and the across-word placement by one k, where both give the same
+placement, and a SymbiYosys miter proves the two copies equal (Crescent-TDC
+formal proofs, Acquisition decimator). It is the decimator's one waiver.
 
 M60 changes the reset value of the register that selects the read data of a
 granted read, and M64 that of the register that finds the rise of the ring's

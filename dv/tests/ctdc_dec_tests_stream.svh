@@ -311,17 +311,19 @@ task automatic reset_test();
     read_counters();
   end
 
-  // Triggers before the first valid word after a reset take epoch 0.
-  c = word_at(cyc + 2);
+  // Triggers before the first valid word after a reset take epoch 0, and that first word, in
+  // the upper half of the cycle range, does not step the count.
+  c = Wrap / 2 + 64'h1000;
   adc_gap(c, 60);
+  adc_jump_at(cyc + 2, c);
   tb_reset(4);
-  set_dec(mode_of(0), 8);
+  set_dec(mode_of(0), 3);
   enable(1'b1);
   for (int i = 0; i < 10; i++) begin
     tdc_add(cyc + 2 + i, 0, ts_of(((Wrap - 1 - i) << 5) | i, 19'($urandom)));
     eng_add(cyc + 2 + i, ts_of(((64'd7 + i) << 5) | i, 19'($urandom)));
   end
-  wait_cycles(80);
+  wait_cycles(120);
   min_words = 20;
   min_lanes = 20;
 endtask
