@@ -562,7 +562,7 @@ module ctdc_acq_gate_tb;
     repeat (4) @(negedge clk);
 
     // Reset values
-    reg_check("ID", AddrId, 32'h4151_0100);
+    reg_check("ID", AddrId, 32'h4151_0101);
     reg_check("CONFIG", AddrConfig, {12'd0, 4'd9, 8'd2, 8'd2});
     reg_check("CTRL after reset", AddrCtrl, 32'd0);
     reg_check("STATUS after reset", AddrStatus, 32'd0);
