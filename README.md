@@ -442,24 +442,29 @@ registers 10%.
 
 ### Acquisition-memory controller
 
-The controller's figures were measured on the present tree.
+The controller's figures were measured on release 1.2's RTL, before the DEC
+setting, except the rows of paused input, tests, coverage, mutants, the
+gate-level check and the small build's synthesis, which come from the present
+tree. With DEC at its reset value the controller behaves as release 1.2, and
+every test of that release passes unchanged but for the ID's version.
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
 | Write rate | one word per channel in every valid cycle, no stall or refusal | every valid word written in every run; the writer has no ready and no refusal path | `make test` (`acq_*.list`), both builds |
 | Readout, TREADY high, acquisition stopped | one beat a cycle apart from the specified idle cycles | 1 idle cycle after the header beat when off = 0 and 2 otherwise, none between channel blocks when off = 0 and 1 otherwise, none inside a block, at most 5 in a packet (large) and 3 (small); 2 idle cycles from a packet's last beat to the next header | `make test` (`acq_stream`), both builds |
 | Readout, TREADY high, acquisition running | at most 3 + 2 x (channels - 1) idle cycles a packet, plus one per bank-phase break | after the header 2 or 3 (large), 1 to 3 (small); between blocks 1 (large), 0 or 2 (small); inside a block 1 in 3 of 61 packets (large) and 2 of 60 (small); at most 6 in a packet (bound 9) and 5 (bound 5) | `make test` (`acq_stream`), both builds |
+| Readout, paused input (DEC.K >= 1) | at most 1 + M x (off != 0) + ceil(R / (D - 1)) idle cycles a packet, R its word reads | every packet of the paced tests within the bound, and the readout's unit testbench reaches it exactly for every D from 2 to 64 | `make test` (`acq_dec_idle`, `acq_dec_paused_*`, `unit_acq_read`), both builds |
 | Dead time | the PRE samples of the next pre-window and the rest of word R1, no cycle lost | a trigger on sample 32 x (R1 + 1) + PRE - 1 is early and one on 32 x (R1 + 1) + PRE is taken, with F counted from word R1 + 1, in 8 records on each build | `make test` (`acq_corner_dead`), both builds |
 | Header | on the port 3 cycles after the close when the readout is idle | every header checked against its earliest cycle and deadline | `make test`, both builds |
-| Tests | every outcome, setting, command, both sources and the corner cases | 25 top-level tests on each build and 13 unit testbench runs, 63 of 63 runs pass | `make test` (`acq_unit.list`, `acq_regress.list`, `acq_regress_b.list`) |
-| Independent check | NumPy rebuilds the records from the dumped samples and triggers | agrees with every header and data beat of every dumped run (514 records over the 34 runs of the second list) | `make test` (`dv/scripts/ctdc_acq_check.py`) |
+| Tests | every outcome, setting, command, both sources and the corner cases | 32 top-level tests on each build and 13 unit testbench runs, 77 of 77 runs pass, seven of the tests for DEC and paused input (k 1, 3, 5 and 10; k = 16 in the long tier) | `make test` (`acq_unit.list`, `acq_regress.list`, `acq_regress_b.list`) |
+| Independent check | NumPy rebuilds the records from the dumped samples and triggers | agrees with every header and data beat of every dumped run (514 records over the 34 runs of the second list, measured on release 1.2); the `acq_dec_*` runs are not dumped, because the script does not know DEC (known issue) | `make test` (`dv/scripts/ctdc_acq_check.py`) |
 | System test with Crescent-TDC | records aligned to the TDC's own timestamps | 5 tests on each build, 10 of 10 runs pass: every header equals its event on `tp_o` bit for bit, every record starts at the sample its timestamp names, and every true-trigger mark lies at PRE, or next to it only where the true time is within the accuracy bound (2.0 to 2.8 ps) of a sample boundary; overflow events rejected and counted, a table swap, the 48-bit wrap inside a record, and DELAY too short (every trigger late); NumPy agrees with every packet | `make test` (`sys_regress.list`), both builds |
-| Coverage | 90% of lines and branches, every cover point | 100% of lines (693 of 693), 99.6% of branches (236 of 237), every cover point of the controller hit | `make ci` (`make coverage`) |
+| Coverage | 90% of lines and branches, every cover point | 100% of lines (717 of 717), 99.6% of branches (253 of 254), every cover point of the controller hit | `make ci` (`make coverage`) |
 | Formal proofs | the five invariants of the specification, at reduced sizes where the full one does not close | segment ownership of writes and reads, one outcome per accepted trigger and records in accepted order (full segment range and cycle width, one or two channels), readout stream order and data under any TREADY (two channels, one lane of the word), the bank slot (four channels) and the delay line for every DELAY (one channel): 6 proofs by k-induction, 1 to 43 s each, with their checkers bound into the simulation runs | `make formal` (in `bash .ci/run`, two cores) |
 | Mutants | at least 12 rows, each killed by a named test, at most two waived, each with a proof in `formal/` | 14 rows, two from each unit: 12 killed by unit tests and `acq_smoke`, M60 and M64 waived, each proved equivalent by a SymbiYosys miter | `make mutants`, `make formal` (in `bash .ci/run`) |
-| Gate level | known control outputs from X, one top-level test | every control output known for all 644 cycles after reset; stream outputs 0 with TREADY held low through reset and the first 16 cycles after it (a TVALID flop without reset, planted in a copy of the netlist, fails this); 9 records (9 header and 72 data beats, one across the cycle wrap) bit for bit, each header exactly 3 cycles after its close, 30 beats held under TREADY low, 72 APB checks; 29 s in Icarus | `make gate UNIT=ctdc_acq_top`, small build |
-| Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +476 ps (input to register; register to register +1,047 ps), large build; +473.5 ps (register to register +1,006 ps), small build | `make synth UNIT=ctdc_acq_top`, `BUILD_SIZE=small` for the small build |
-| Size | | large build 37,787 cells, 40,338 um2 with 19 macros (eight fakeram7_256x256, eight fakeram7_64x256, one fakeregfile_128x64, two fakeregfile_64x64); small build 29,503 cells, 21,943 um2 with 11 macros | `make synth UNIT=ctdc_acq_top`, `BUILD_SIZE=small` for the small build |
+| Gate level | known control outputs from X, one top-level test | every control output known for all 644 cycles after reset; stream outputs 0 with TREADY held low through reset and the first 16 cycles after it (a TVALID flop without reset, planted in a copy of the netlist, fails this); 9 records (9 header and 72 data beats, one across the cycle wrap) bit for bit, each header exactly 3 cycles after its close, 30 beats held under TREADY low, 72 APB checks (ID version 1.1), with DEC at its reset value; 34 s in Icarus | `make gate UNIT=ctdc_acq_top`, small build |
+| Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +476 ps (input to register; register to register +1,047 ps), large build, release 1.2; +474.0 ps (register to register +911.8 ps), small build with DEC | `make synth UNIT=ctdc_acq_top`, `BUILD_SIZE=small` for the small build |
+| Size | | large build 37,787 cells, 40,338 um2 with 19 macros (eight fakeram7_256x256, eight fakeram7_64x256, one fakeregfile_128x64, two fakeregfile_64x64); small build with DEC 30,193 cells, 22,046.7 um2 with 11 macros (release 1.2: 29,503 cells); the large build's figures are release 1.2's | `make synth UNIT=ctdc_acq_top`, `BUILD_SIZE=small` for the small build |
 | Clock, after layout | 450 MHz, WC and BC, every net routed, no DRC | all seven units pass at both corners (table below); the whole small build passed global routing with +308.2 ps setup and +11.7 ps hold slack at WC and was stopped in its detailed router's second pass | `make pnr-acq`, `make pnr UNIT=ctdc_acq_mem BUILD_SIZE=small NUM_CORES=3`; `make pnr UNIT=ctdc_acq_top BUILD_SIZE=small ROUTE_CORES=2` (stopped in detailed routing) |
 
 The large build is above the 15,000 to 30,000 cells estimated before its RTL
@@ -532,10 +537,40 @@ and, at 30% with 20 um channels, reached global routing with +118.3 ps before
 the router was killed for lack of memory at 24.3 GB, 20% into its first pass on
 four threads (`make pnr UNIT=ctdc_acq_top BUILD_SIZE=large`).
 
+### Acquisition decimator
+
+The decimator's figures were measured on the present tree. Its proofs, the
+gate-level check of its netlist and its layout have not been run (known
+issues).
+
+| Target | Requirement | Measured | Measured by |
+|---|---|---|---|
+| Throughput | one word per channel every cycle and every trigger lane converted every cycle, no ready | every word taken and every lane and record converted in every run; no port has a ready | `make test` (`dec_regress.list`), both builds |
+| Latency | L_DW and L_DT fixed for every mode and k | 8 cycles from an interval's last word to its output word, and 8 from a trigger to its converted lane or record, on every word, lane and record of every run, checked bit for bit against the reference model | `make test` (`dec_regress.list`), both builds |
+| Tests | every mode at every k, every discard cause, the drop, the wrap and the corner cases | 19 top-level tests on each build, 42 of 42 runs pass, and 8 runs of the reduction, conversion and register unit testbenches pass | `make test` (`dec_unit.list`, `dec_regress.list`) |
+| Design review | one test for each of D1 to D5 that fails on its fault | the tests of D1 to D4 each failed on a behavioural stand-in with its fault and passed on the other three (a one-off trial outside the make targets); D5 is the controller's `acq_dec_header` | `make test` |
+| Independent check | NumPy recomputes the decimated words and converted timestamps from the dumped input | agrees with every word, lane and record of the dumped runs (`dec_modes`, `dec_jumps`, `dec_wrap`, `dec_random`) | `make test` (`dv/scripts/ctdc_dec_check.py`) |
+| System test | Crescent-TDC and the engine through the decimator into the controller, every mode at k = 0, 1, 4, 5, 6, 10 and 16 across the builds | 6 tests, 13 of 13 runs pass: every converted lane and record at its cycle, every header against the TDC's or the engine's timestamp converted, with its DEC, and every sample against the decimation of the full-rate samples from the sample the header names; NumPy agrees with every packet | `make test` (`sys_dec_regress.list`), both builds |
+| Coverage | 90% of lines and branches, every cover point | 99.8% of lines (539 of 540), 99.4% of branches (162 of 163), every cover point of the decimator hit | `make ci` (`make coverage`) |
+| Mutants | two rows for each unit, each killed by a named test, at most one waived with a proof | 10 rows: 9 killed by top-level tests, M73 waived and proved equivalent by a SymbiYosys miter in `make formal` | `make mutants`, `make formal` |
+| Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +741.1 ps (register to output; register to register +972.9 ps), large build; +741.1 ps (register to register +1,056.9 ps), small build | `make synth UNIT=ctdc_dec_top`, `BUILD_SIZE=small` for the small build |
+| Size | | large build 64,139 cells, 10,594.5 um2; small build 31,374 cells, 5,134.2 um2; no macros | `make synth UNIT=ctdc_dec_top`, `BUILD_SIZE=small` for the small build |
+
+The large build is above the 20,000 to 40,000 cells estimated before its RTL
+was written, and near the size whose whole-block layout took 19.2 GB of this
+machine's 24 GB for the trigger engine. In the report of `make synth
+UNIT=ctdc_dec_top` the reduction takes 23,951 cells, the conversion of nine
+timestamps over eight stages 22,023 and the packing unit 14,441. At k = 0 every
+word leaves unchanged after eight cycles, so the word path holds at least
+seven words of 1,024 bits in flops in the large build. A trial synthesis of
+the reduction without peak detect, outside the make targets, had about 10,000
+fewer cells, so its minimum and maximum trees take most of that unit. The
+first synthesis, before the tree took its exact widths, had 69,905 cells.
+
 ## Known issues
 
 Known issues, missed targets and features not yet built are listed, each with
-its reason, in `dv/tests/known_issues.list`. There is one:
+its reason, in `dv/tests/known_issues.list`. There are three:
 
 - The acquisition controller has no finished whole-block layout. It is signed
   off unit by unit, and all seven units pass at 450 MHz (`make pnr-acq`). The
@@ -544,3 +579,10 @@ its reason, in `dv/tests/known_issues.list`. There is one:
   hold slack at WC, but its router takes about an hour a pass on the two
   threads that keep it in this machine's memory and was stopped in its second
   pass (see its results above).
+- The acquisition decimator is built and tested but not signed off. Its
+  SymbiYosys proofs, the gate-level check of its netlist and its whole-block
+  layout have not been run, so it is not released. At 64,139 cells after
+  synthesis its large build is above the plan's estimate (see its results).
+- The controller's NumPy check (`dv/scripts/ctdc_acq_check.py`) does not know
+  the DEC setting, so the tests of paused input are checked by the
+  scoreboard alone.
