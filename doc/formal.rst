@@ -1066,21 +1066,23 @@ Results
 ~~~~~~~
 
 In the latest run of ``make formal`` inside ``bash .ci/run`` on the present
-tree, pinned to two cores beside the testbench builds, all 39 proofs and
-checks of the three blocks passed. Its total time is given in the Measured
-results section of the Crescent-TDC README. The controller's lines were:
+tree, pinned to six cores beside the testbench builds and beside a second CI
+run, all 40 proofs and checks of the four blocks passed. Its total time is
+given in the Measured results section of the Crescent-TDC README. The
+controller's and the decimator's lines were:
 
 ========================== ====== =====
 Proof                      Status Time
 ========================== ====== =====
-``ctdc_acq_delay``         PASS   6 s
-``ctdc_acq_m60``           PASS   10 s
-``ctdc_acq_m64``           PASS   2 s
-``ctdc_acq_own``           PASS   1 s
-``ctdc_acq_record``        PASS   3 s
-``ctdc_acq_slot``          PASS   12 s
-``ctdc_acq_stream_order``  PASS   40 s
-``ctdc_acq_stream_data``   PASS   43 s
+``ctdc_acq_delay``         PASS   22 s
+``ctdc_acq_m60``           PASS   23 s
+``ctdc_acq_m64``           PASS   3 s
+``ctdc_acq_own``           PASS   4 s
+``ctdc_acq_record``        PASS   8 s
+``ctdc_acq_slot``          PASS   31 s
+``ctdc_acq_stream_order``  PASS   89 s
+``ctdc_acq_stream_data``   PASS   117 s
+``ctdc_dec_m73``           PASS   2 s
 ========================== ====== =====
 
 Acquisition decimator
