@@ -726,6 +726,14 @@ The properties are written once, in ``formal/ctdc_acq_own_checks.sv``, whose
 ``CTDC_CHECK`` macro gives immediate assertions in the proofs and concurrent
 ones in simulation.
 
+Since the controller gained its DEC setting, the ownership, record and delay
+harnesses tie DEC to 0, so these proofs cover the controller as release 1.2
+specifies it and not paused input, which its simulation tests cover
+(``acq_dec_*`` and the writer's and delay line's unit testbenches). The
+readout stream proof takes any DEC, with one added invariant. The delay line's
+checker models pauses, and the checker of record ages counts only cycles with
+a word, so both also hold in the simulation runs with paused input.
+
 Harnesses
 ~~~~~~~~~
 
