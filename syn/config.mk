@@ -142,8 +142,9 @@ endif
 
 # TIMING REPAIR
 # Repair works on estimated parasitics, so it overfixes a little to stay clean after extraction.
+# Routing has taken up to 20 ps of hold slack from paths into the register files.
 export SETUP_SLACK_MARGIN ?= 20
-export HOLD_SLACK_MARGIN ?= 15
+export HOLD_SLACK_MARGIN ?= 25
 
 # The delay and memory units take their 512 data bits straight from their ports into input
 # registers or macro pins (50 ps hold), so their hold repair needs about two buffers a bit, more

@@ -4,10 +4,10 @@ current_design $design
 # 450 MHz core clock, ASAP7 units are picoseconds
 set clock_period 2222
 create_clock -name core_clock -period $clock_period [get_ports clk_i]
-# Setup takes jitter and skew. Hold compares launch and capture on the same edge, so jitter
-# drops out and only the skew left after the propagated tree is allowed for.
+# Hold keeps the setup allowance although launch and capture share an edge. Jitter drops out
+# of it, but no derate covers on-chip variation between the two branches of the tree.
 set_clock_uncertainty -setup 50 [get_clocks core_clock]
-set_clock_uncertainty -hold 20 [get_clocks core_clock]
+set_clock_uncertainty -hold 50 [get_clocks core_clock]
 
 set flops [get_cells -hierarchical -filter "ref_name =~ DFF*"]
 if {[llength $flops] == 0} {

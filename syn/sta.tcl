@@ -82,9 +82,9 @@ if {$stage eq "synth"} {
     -fields {slew cap fanout} -digits 1 > $report.paths
 
   # HOLD
-  # Clocks are ideal and the 50 ps uncertainty also applies to hold, so a flop that feeds a flop
-  # directly fails here. These figures are for information, because hold is repaired after clock
-  # tree synthesis.
+  # Before the clock tree the clocks are ideal and hold carries the same 50 ps uncertainty as
+  # setup, so a flop that feeds a flop directly fails here. These figures are for information,
+  # because hold is repaired after clock tree synthesis.
   add_figure hold_wns_ps [worst_slack -min -corner $hold_corner]
   add_figure hold_tns_ps [total_negative_slack -min -corner $hold_corner]
   add_class reg2reg_hold min $hold_corner $reg_clocks $reg_data 0
