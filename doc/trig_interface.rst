@@ -365,9 +365,9 @@ and copies the rest of that record into the snapshot that LAST_TS1, LAST_TS2,
 LAST_INFO and LAST_WIDTH return from cycle n + 2 on, so the three timestamp
 words read in that order belong to one record.
 
-Interrupts. IRQ_STATUS.TRIG is set by every record, SINGLE_DONE when
-STATUS.SINGLE_DONE rises, GAP when a gap is counted and CFG_ERR with a refused
-APPLY. A W1C write and a hardware set of the same bit in cycle n + 1 leave it
+Interrupts. IRQ_STATUS.TRIG is set by every record, SINGLE_DONE by every
+single trigger, one taken in the word whose ARM cleared SINGLE_DONE included,
+GAP when a gap is counted and CFG_ERR with a refused APPLY. A W1C write and a hardware set of the same bit in cycle n + 1 leave it
 set. ``irq_o`` is registered and is high from the cycle after a bit of
 IRQ_STATUS AND IRQ_ENABLE is set.
 

@@ -300,7 +300,10 @@ the settings, not the incremented value.
 
 Status. ``status_o`` shows the registered state, which is the state the next
 judged word starts from before its own commands act. STATUS.HOLDOFF is set
-when that word has at least lane 0 blocked.
+when that word has at least lane 0 blocked. ``status_o.single_taken`` is a
+registered pulse for each trigger taken in single mode, and it sets
+IRQ_STATUS.SINGLE_DONE. A rise of single done would miss the trigger taken in
+the word whose ARM cleared it, because the registered bit never falls there.
 
 Storage:
 
@@ -312,8 +315,8 @@ settings copy         111    mode, slope, arming, clock slope, five thresholds,
                              holdoff less 64, auto timeout
 holdoff               39     first-word flag, countdown flag, trigger lane,
                              remain
-arming and timer      36     previous ENABLE, armed, single done, pending
-                             force, auto timer
+arming and timer      37     previous ENABLE, armed, single done, single
+                             trigger taken, pending force, auto timer
 sequence              16     count of accepted triggers
 winner                371    ``winner_o``
 ===================== ====== ===================================================

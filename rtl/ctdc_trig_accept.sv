@@ -261,6 +261,7 @@ module ctdc_trig_accept
   // STATE UPDATE
   logic     armed_d;
   logic     single_done_d;
+  logic     single_take;
   logic     force_pending_d;
   logic     hold_first_d;
   logic     hold_rest_d;
@@ -268,6 +269,11 @@ module ctdc_trig_accept
   holdoff_t remain_d;
   auto_t    auto_count_d;
   seq_t     seq_q;
+  logic     single_take_q;
+
+  // An ARM can clear SINGLE_DONE and the trigger set it again in one word, so the interrupt
+  // takes this pulse rather than a rise of the status bit.
+  assign single_take = take && settings.arming == ArmSingle;
 
   always_comb begin
     armed_d         = armed;
@@ -275,7 +281,7 @@ module ctdc_trig_accept
     force_pending_d = force_pending;
     if (take) begin
       force_pending_d = 1'b0;
-      if (settings.arming == ArmSingle) begin
+      if (single_take) begin
         armed_d       = 1'b0;
         single_done_d = 1'b1;
       end
@@ -316,6 +322,7 @@ module ctdc_trig_accept
       enable_q        <= 1'b0;
       armed_q         <= 1'b0;
       single_done_q   <= 1'b0;
+      single_take_q   <= 1'b0;
       force_pending_q <= 1'b0;
       hold_first_q    <= 1'b0;
       hold_rest_q     <= 1'b0;
@@ -327,6 +334,7 @@ module ctdc_trig_accept
       enable_q        <= enable_i;
       armed_q         <= armed_d;
       single_done_q   <= single_done_d;
+      single_take_q   <= single_take;
       force_pending_q <= force_pending_d;
       hold_first_q    <= hold_first_d;
       hold_rest_q     <= hold_rest_d;
@@ -409,6 +417,7 @@ module ctdc_trig_accept
   assign status_o.holdoff       = hold_first_q || (hold_rest_q && remain_q != '0);
   assign status_o.single_done   = single_done_q;
   assign status_o.force_pending = force_pending_q;
+  assign status_o.single_taken  = single_take_q;
 
   // ASSERTIONS
 `ifdef CTDC_ASSERTIONS_ON
@@ -461,7 +470,7 @@ module ctdc_trig_accept
       end else if (since_q != '1) begin
         since_q <= since_q + gap_t'(1);
       end
-      if (take && settings.arming == ArmSingle) begin
+      if (single_take) begin
         single_taken_q <= 1'b1;
       end else if (!enable_i || enable_rise || apply_arms || arm_i) begin
         single_taken_q <= 1'b0;
@@ -483,7 +492,7 @@ module ctdc_trig_accept
   `CTDC_ASSERT(ValidProgress_A, word.valid == $past(front_i.valid, JudgeDelay))
   `CTDC_ASSERT(MarkAlone_A, front_i.mark |-> delay_mark_q == '0)
   `CTDC_ASSERT(SingleOnce_A,
-               take && settings.arming == ArmSingle && !arm_i && !enable_rise |-> !single_taken_q)
+               single_take && !arm_i && !enable_rise |-> !single_taken_q)
   `CTDC_ASSERT(DisabledIdle_A, !enable_i |-> !take)
   `CTDC_ASSERT(HoldStates_A, !(hold_first_q && hold_rest_q))
 
@@ -494,6 +503,7 @@ module ctdc_trig_accept
   `CTDC_COVER(ArmAndTrigger_C, take && arm_i && !armed_q)
   `CTDC_COVER(AutoForced_C, take_forced && timed_out && !force_pending)
   `CTDC_COVER(SingleDone_C, single_done_d && !single_done_q)
+  `CTDC_COVER(SingleRetaken_C, single_take && single_done_q)
   `CTDC_COVER(ApplyInHoldoff_C, word.mark && (hold_first_q || hold_rest_q))
 `endif
 

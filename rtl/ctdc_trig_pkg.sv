@@ -267,6 +267,7 @@ package ctdc_trig_pkg;
     logic holdoff;
     logic single_done;
     logic force_pending;
+    logic single_taken;  // a single trigger was taken in the last judged word
   } accept_status_t;
 
   // Index of the highest set bit of a mask plus one, 0 for an empty mask

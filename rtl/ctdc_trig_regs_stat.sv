@@ -17,7 +17,7 @@ module ctdc_trig_regs_stat
     input logic [IrqW-1:0] irq_enable_i,
 
     // EVENTS
-    // Only SINGLE_DONE raises an interrupt.
+    // Only the single trigger raises an interrupt.
     /* verilator lint_off UNUSEDSIGNAL */
     input accept_status_t status_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -94,14 +94,13 @@ module ctdc_trig_regs_stat
   // A hardware set wins over a W1C in the same cycle.
   logic [IrqW-1:0] irq_set;
   logic [IrqW-1:0] irq_status_d, irq_status_q;
-  logic single_done_q;
   logic cfg_err_d, cfg_err_q;
   logic irq_q;
 
   always_comb begin
     irq_set = '0;
     irq_set[IrqTrig] = trig_i.valid;
-    irq_set[IrqSingleDone] = status_i.single_done && !single_done_q;
+    irq_set[IrqSingleDone] = status_i.single_taken;
     irq_set[IrqGap] = gap_i;
     irq_set[IrqCfgErr] = refused_i;
 
@@ -124,7 +123,6 @@ module ctdc_trig_regs_stat
       last_q         <= '0;
       snap_q         <= '0;
       irq_status_q   <= '0;
-      single_done_q  <= 1'b0;
       cfg_err_q      <= 1'b0;
       irq_q          <= 1'b0;
     end else begin
@@ -135,7 +133,6 @@ module ctdc_trig_regs_stat
       last_q         <= last_d;
       snap_q         <= snap_d;
       irq_status_q   <= irq_status_d;
-      single_done_q  <= status_i.single_done;
       cfg_err_q      <= cfg_err_d;
       irq_q          <= |(irq_status_q & irq_enable_i);
     end
@@ -172,6 +169,6 @@ module ctdc_trig_regs_stat
   `CTDC_COVER(ForcedClearMeetsCount_C, clear_forced_i && trig_i.valid && trig_i.forced)
   `CTDC_COVER(GapClearMeetsCount_C, clear_gap_i && gap_i)
   `CTDC_COVER(SnapMeetsRecord_C, snap_i && trig_i.valid)
-  `CTDC_COVER(SingleDoneRise_C, irq_set[IrqSingleDone])
+  `CTDC_COVER(SingleDoneSet_C, irq_set[IrqSingleDone])
 
 endmodule

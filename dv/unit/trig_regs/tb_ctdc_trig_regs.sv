@@ -87,7 +87,6 @@ module tb_ctdc_trig_regs;
   logic [71:0] m_snap_ts;
   logic [31:0] m_snap_info;
   logic [23:0] m_snap_width;
-  logic m_single_done;
   logic m_apply;
   logic m_arm;
   logic m_force;
@@ -171,7 +170,6 @@ module tb_ctdc_trig_regs;
     m_snap_ts = '0;
     m_snap_info = '0;
     m_snap_width = '0;
-    m_single_done = 1'b0;
     m_apply = 1'b0;
     m_arm = 1'b0;
     m_force = 1'b0;
@@ -241,7 +239,7 @@ module tb_ctdc_trig_regs;
       m_force = 1'b0;
       irq_next = m_irq_status;
 
-      irq_set = {1'b0, gap, status.single_done && !m_single_done, trig.valid};
+      irq_set = {1'b0, gap, status.single_taken, trig.valid};
 
       if (m_access) begin
         mapped = word inside {[0 : 20], 24, 25, 26, [28 : 32]};
@@ -342,7 +340,6 @@ module tb_ctdc_trig_regs;
         m_last_info = {11'd0, 1'b1, trig.forced, trig.negative, trig.mode, trig.seq};
         m_last_width = trig.width;
       end
-      m_single_done = status.single_done;
 
       // Next access: a setup phase, or an access phase with nothing in flight
       m_access = psel && (!penable || !m_in_flight);
