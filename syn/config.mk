@@ -146,11 +146,8 @@ endif
 export SETUP_SLACK_MARGIN ?= 20
 export HOLD_SLACK_MARGIN ?= 25
 
-# The delay and memory units take their 512 data bits straight from their ports into input
-# registers or macro pins (50 ps hold), so their hold repair needs about two buffers a bit, more
-# than repair_timing's default cap of 20% of a small unit's instances. The whole block inserts
-# the same buffers inside its larger count.
-ifneq ($(filter $(UNIT),ctdc_acq_delay ctdc_acq_mem),)
-  export PRE_CTS_TCL     = $(CTDC_ROOT)/syn/ctdc_hold_buffers.tcl
-  export PRE_GLOBAL_ROUTE_TCL = $(CTDC_ROOT)/syn/ctdc_hold_buffers.tcl
-endif
+# Every unit port is timed for hold from a clock-to-Q of 35 ps, so hold repair needs delay
+# cells at most inputs, more than repair_timing's default cap of 20% of a small unit's
+# instances. The script lets the repair use the PDK's hold buffers up to one per instance.
+export PRE_CTS_TCL       = $(CTDC_ROOT)/syn/ctdc_hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(CTDC_ROOT)/syn/ctdc_hold_buffers.tcl
