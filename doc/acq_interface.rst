@@ -46,7 +46,9 @@ every word, trigger, record and packet in flight: all segments become free,
 every register returns to its reset value, and a packet that was being sent
 ends without its remaining beats. A transfer whose setup phase is sampled
 during reset, or that is in progress when ``rst_ni`` falls, waits in its
-access phase and is answered as if its setup phase were in cycle 0.
+access phase and is answered as if its setup phase were in cycle 0. The
+blocks that drive ``tp_i``, ``trig_i`` and the ADC ports are reset together
+with the controller.
 
 Ports
 -----
@@ -84,8 +86,9 @@ ADC words arrive as at the trigger engine. Words of consecutive cycles with
 A cycle with ``adc_valid_i`` low is a gap, and a valid word whose cycle is not
 the previous cycle's plus one (modulo 2^48) is a jump. A word is contiguous
 when it is valid and the word presented in the cycle before it was valid with
-the cycle before its own. A run is a sequence of contiguous words, and every
-gap or jump ends one.
+the cycle before its own. The first valid word presented after reset or after
+a write of DELAY is not contiguous, whatever DEC. A run is a sequence of
+contiguous words, and every gap or jump ends one.
 
 TRIG_SRC selects the trigger source. With TRIG_SRC.TDC clear it is
 ``trig_i``: a record with valid set is a trigger. With TRIG_SRC.TDC set it is
@@ -93,7 +96,8 @@ the TDC channel TRIG_SRC.CH: a lane of ``tp_i`` with valid set and channel
 equal to TRIG_SRC.CH is a trigger. Crescent-TDC gives at most one such lane a
 cycle. If several lanes match, the lowest lane is taken and the others are
 ignored. A TDC trigger with its overflow flag set carries no time and is
-rejected as overflow.
+rejected as overflow. With the setup phase of a TRIG_SRC write in cycle n,
+triggers presented in cycle n + 1 or later come from the new source.
 
 For a trigger with timestamp ts the trigger sample is t = ts.cycle x 32 +
 ts.frac[23:19], an absolute sample index of 53 bits. Its record is the REC
@@ -155,8 +159,8 @@ Each segment is free, filling (owned by the writer, at most one), complete
 (queued for readout) or reading (being sent, at most one). Segments are used
 in index order as a ring: the filling segment is always the one after the
 complete and reading ones, starting from segment 0 after reset and CLEAR.
-When SEG_LOG2 is written, the ring goes on at its present index modulo
-the new number of segments.
+The ring keeps its index when SEG_LOG2 is written and uses it modulo the
+present number of segments.
 
 Writer
 ~~~~~~
@@ -247,8 +251,8 @@ that is D times as many input samples.
 Memory full, done and disable
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When the last free segment closes, acquisition stops writing and triggers are
-full. STATUS.FULL and the FULL interrupt rise. The readout frees segments, and
+When a close leaves every segment complete or reading, acquisition stops
+writing and triggers are full. STATUS.FULL and the FULL interrupt rise. The readout frees segments, and
 a segment freed in cycle z (the last beat of its packet is accepted in cycle
 z) starts filling in writer cycle z + 1 when acquisition was stopped only for
 want of a free segment.
@@ -282,8 +286,6 @@ low is a pause, not a gap:
 * An accepted record is not abandoned by a pause.
 * A valid word is contiguous when its cycle is W + 1 (modulo 2^48), where W is
   the cycle of the newest valid word before it, whatever cycles came between.
-  The first valid word after reset or after a write of DELAY is not
-  contiguous.
 * A valid word whose cycle is not W + 1 is a jump. It acts as a jump does
   with DEC.K = 0: F becomes 1, the run changes, and an accepted record is
   abandoned and counted in BROKEN_COUNT.
@@ -369,7 +371,7 @@ Timing with TREADY high
 
 The header beat of a record that closes in writer cycle x is on the port in
 cycle x + 3 when the readout is idle, RD_ENABLE is set and no older record is
-queued. Otherwise a packet's header beat comes at most 3 cycles after the last
+queued, and never earlier. Otherwise a packet's header beat comes at most 3 cycles after the last
 beat of the packet before it was accepted, or after RD_ENABLE is set (from the
 write's cycle n + 2).
 
@@ -485,8 +487,8 @@ ENABLE while it is clear also clears STATUS.DONE and restarts the count of
 records towards REC_COUNT.
 
 CMD.CLEAR discards every queued record and makes every segment free. It is
-accepted only when, in cycle n + 1, ENABLE is clear, no packet is in flight,
-and RD_ENABLE is clear or no segment is complete. Otherwise it is refused with
+accepted only when, in cycle n + 1, ENABLE is clear, no packet is in flight
+(as for STATUS.READING), and RD_ENABLE is clear or no segment is complete. Otherwise it is refused with
 ``pslverr_o``. It also clears STATUS.DONE, the count towards REC_COUNT and the
 header sequence number, and segment 0 is the next to fill.
 
@@ -499,12 +501,12 @@ STATUS returns the state after the updates of cycle n.
 Field           Meaning
 =============== ===================================================================
 ENABLED         CTRL.ENABLE
-FILLING         a segment is filling
+FILLING         ENABLED, and neither FULL nor DONE
 PRE_FULL        FILLING, and F > ceil(PRE / 32), so a trigger in word W or later finds its pre-window written
 REC_SET         the filling segment holds an accepted trigger
-FULL            no segment is free
+FULL            every segment is complete or reading
 DONE            REC_COUNT records have been taken
-READING         a packet is in flight
+READING         a packet is in flight, from two cycles before its header beat is first on the port until its last beat is accepted
 CFG_ERR         sticky, set by a refused ENABLE, cleared by writing 1
 QUEUED          complete and reading segments, 0 to 64
 =============== ===================================================================

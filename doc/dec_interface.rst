@@ -42,7 +42,9 @@ trigger in flight, the extended time and the last sent word number, and every
 register returns to its reset value. Only inputs presented in cycle 0 or later
 are taken. An APB transfer whose setup phase is sampled during reset, or that
 is in progress when ``rst_ni`` falls, waits in its access phase and is
-answered as if its setup phase were in cycle 0.
+answered as if its setup phase were in cycle 0. The decimator is reset
+together with the blocks that drive its inputs and the controller that takes
+its outputs.
 
 Ports
 -----

@@ -43,7 +43,9 @@ high. We call the cycle after that edge cycle 0. While the block is in reset
 every output is low, ``pready_o`` included, and no port accepts a transfer. From
 cycle 0 on the APB port and the stream port work. There is only one clock
 domain, so a reset always resets the whole block, and it discards every event,
-marker and calibration in flight.
+marker and calibration in flight. A block that takes ``tp_o`` is reset together
+with Crescent-TDC, because its outputs clear when ``rst_ni`` falls and
+``cycle_o`` starts again from 0.
 
 A transfer whose setup phase is sampled while the block is in reset, or that
 is in progress when ``rst_ni`` falls, waits in its access phase with
@@ -315,7 +317,8 @@ starts. The engine counts calibration results of its selected channel that have
 ``ovf`` low, one histogram bin per code, until exactly 2^M have been counted.
 Calibration results of any other channel, and ones with ``ovf`` set, are dropped
 and counted in CAL_STRAY. Results of the selected channel after the 2^M-th are
-dropped and counted in CAL_EXCESS. An engine keeps its last selected channel
+dropped and counted in CAL_EXCESS. After the 2^M-th hit, presented in cycle A,
+``cal_arm_o`` is low from cycle A + 4. An engine keeps its last selected channel
 while it is idle (channel e for engine e after reset), so results of that
 channel outside a collection also count in CAL_EXCESS.
 
@@ -345,8 +348,8 @@ span = k_hi - k_lo + 1 and w = floor(2^24 / span), saturated at 2^16 - 1
 (only a span below 257 reaches that, and such a table fails). With no hits at
 all the edges and w are 0. The table passes when the
 collection did not saturate, C[2047] = 2^M, and max(SPAN_MIN, 257) <= span <=
-SPAN_MAX. A failing table is never swapped in, sets ``FAIL_SAT``,
-``FAIL_SPAN`` or ``FAIL_TOTAL`` in CH_STATUS and raises the calibration-fail
+SPAN_MAX. A failing table is never swapped in, sets each of ``FAIL_SAT``,
+``FAIL_SPAN`` and ``FAIL_TOTAL`` in CH_STATUS whose condition fails and raises the calibration-fail
 interrupt. A passing table sets ``SHADOW_VALID`` and raises the calibration-pass
 interrupt.
 
@@ -448,8 +451,8 @@ shadow's V_ref and validity were last set. With V_ref = 0 in the shadow bank,
 loads g = g_p. A gain computation for a channel that is under way when the
 channel swaps is discarded.
 
-A hit counted in the cycle of a strobe belongs to the window that strobe
-closes. A window whose V faults adds its hits with the last good V of the
+A calibration result presented in cycle A is counted in cycle A + 2 and
+belongs to the window of the first strobe in cycle A + 3 or later. A window whose V faults adds its hits with the last good V of the
 collection (or 0 if there is none yet). A pending gain of 4 or more raises the
 drift fault and leaves ``GAIN_READY`` low.
 
@@ -490,15 +493,18 @@ interrupt is raised, and a gap marker becomes pending. While a gap marker is
 pending, every further dropped group adds its size to the marker's count and
 gives the marker its last timestamp.
 
-A pending gap marker is written ahead of the next group that is kept. It is
-also written on its own in any cycle that starts with room for the marker and
-a full group of NumCh records, even when that cycle's group is dropped. A run
-of dropped groups with no kept event or rebase marker between them is
-therefore logged as one gap marker. A pending rebase marker is written as soon
-as the markers ahead of it have been written and it fits. Records leave in the
-order of the events they describe, so the stream is nondecreasing in time
-between rebase markers. The trigger-position bus never waits for the FIFO.
-With ``axis_tready_i`` held high, no group is ever dropped.
+A pending gap marker is written ahead of the next group that is kept. It is also
+written on its own in any cycle that starts with room for the marker and a full
+group of NumCh records, even when that cycle's group is dropped. A run of
+dropped groups with no kept event or rebase marker between them is therefore
+logged as one gap marker. A cycle without events has no group, so a pending gap
+marker is written there only with room for itself and a full group. A gap marker
+is written on its own in a cycle whose group is dropped only while a rebase
+marker waits behind it, and that group starts a new gap marker. A pending rebase
+marker is written as soon as the markers ahead of it have been written and it
+fits. Records leave in the order of the events they describe, so the stream is
+nondecreasing in time between rebase markers. The trigger-position bus never
+waits for the FIFO. With ``axis_tready_i`` held high, no group is ever dropped.
 
 Room is the FIFO depth less every record the FIFO holds, the one in the
 AXI4-Stream output register included, counted at the start of the cycle. A
@@ -538,8 +544,9 @@ Each channel has one arming state machine driving both arms.
 * ``trig_arm_o`` and ``cal_arm_o`` of a channel are never high together.
 * Every trigger-tagged result presented in cycle A (accepted or dropped) makes
   ``trig_arm_o`` low in cycle A + 2 at the latest.
-* After such a fall ``trig_arm_o`` rises no earlier than S + HOLDOFF, and at
-  least one cycle after the fall. For a result whose age is out of range the
+* After such a fall ``trig_arm_o`` rises in the first cycle from S + HOLDOFF on
+  that the rules below allow while TRIG_EN is set, and at least one cycle
+  after the fall. For a result whose age is out of range the
   holdoff counts from A.
 * Any other fall of ``trig_arm_o`` (TRIG_EN cleared) keeps it low for at least
   64 cycles.
@@ -931,6 +938,11 @@ drift fault                                    previous gain kept, DRIFT_FAULT, 
 stream FIFO full                               group dropped, DROP_EVENTS, gap marker, DROP interrupt
 loaded table not monotone or not joined        stays invalid, LOAD_FAIL, LOAD_FAIL interrupt
 ============================================== ===================================================
+
+A result presented in cycle A is counted in ERR_AGE, ERR_PEND or CAL_STRAY,
+and sets AGE_ERR or PEND_ERR, in cycle A + 1, and in CAL_EXCESS in cycle
+A + 3. A group dropped in cycle E is counted in DROP_EVENTS, and sets DROP, in
+cycle E.
 
 The age of a result presented in cycle A with tag t is (A - t) mod 128, so a
 result more than 127 cycles late aliases. An accepted trigger result presented

@@ -37,12 +37,14 @@ sampled at edge n+1.
 
 ``rst_ni`` is asynchronous and active low and is synchronized inside, so the
 internal reset ends at the second rising edge at which ``rst_ni`` is high. The
-cycle after that edge is cycle 0. While the engine is in reset every output is
-low, ``pready_o`` included. A reset clears every word, trigger and command in
+cycle after that edge is cycle 0. Only words presented in cycle 0 or later are
+taken. While the engine is in reset every output is low, ``pready_o``
+included. A reset clears every word, trigger and command in
 flight, the active settings go back to their reset values, and the engine is
 disabled. A transfer whose setup phase is sampled during reset, or that is in
 progress when ``rst_ni`` falls, waits in its access phase and is answered as
-if its setup phase were in cycle 0.
+if its setup phase were in cycle 0. A block that takes ``trig_o`` is reset
+together with the engine.
 
 Ports
 -----
@@ -196,10 +198,11 @@ Auto (2)
   As normal, and when no trigger has been taken for AUTO_TIMEOUT words a
   forced trigger is made.
 
-Setting CTRL.ENABLE arms the engine and clears SINGLE_DONE. Clearing it
-disarms the engine, ends any holdoff and clears SINGLE_DONE, a pending FORCE
-and the auto timer. An APPLY whose arming mode is normal or auto arms the
-engine (when enabled) and clears SINGLE_DONE. An APPLY of single mode leaves
+A CTRL write that sets ENABLE while it is clear arms the engine and clears
+SINGLE_DONE. Writing 1 while it is set changes nothing. Clearing it disarms the
+engine, ends any holdoff and clears SINGLE_DONE, a pending FORCE and the auto
+timer. An APPLY whose arming mode is normal or auto arms the engine (when
+enabled) and clears SINGLE_DONE at the marked word. An APPLY of single mode leaves
 the arming as it was.
 
 Holdoff. A trigger with reference sample i in the word of input cycle w
@@ -216,7 +219,7 @@ and the lane is not blocked by a holdoff. A word is eligible when all its
 lanes are.
 
 Forced triggers. CMD.FORCE sets a pending force, which STATUS.FORCE_PENDING
-shows. In auto mode the auto timer counts the words judged while the engine
+shows. ARM and FORCE are ignored while the engine is disabled. In auto mode the auto timer counts the words judged while the engine
 is enabled and armed with no lane blocked by a holdoff, valid or not. It
 restarts from 0 after every trigger, at APPLY and when ENABLE is cleared, and
 saturates at 2^32 - 1. A word sees the count of such words judged before it
@@ -228,14 +231,14 @@ with no eligible real reference sample, and its timestamp is exactly
 ``adc_cycle x 2^24`` with the forced flag. Its mode field is the active mode,
 and negative and width are 0. A real trigger always wins: any trigger, real or
 forced, consumes a pending force and restarts the timer. ENABLE cleared and
-SINGLE_DONE set clear a pending force, and CMD.FORCE is ignored while the
-engine is disabled or SINGLE_DONE is set (after an ARM in the same write). A
+SINGLE_DONE set clear a pending force, and CMD.FORCE is also ignored while
+SINGLE_DONE is set (after an ARM in the same write). A
 forced trigger starts a holdoff from its lane 0, and in single mode it is the
 single trigger.
 
 Commands and the words they meet. A word is judged by the accept unit in its
 input cycle + 5. A command written with its setup phase in cycle n (ARM,
-FORCE, or a write of CTRL.ENABLE) applies to the word judged in cycle n + 2
+FORCE, or a write that changes CTRL.ENABLE) applies to the word judged in cycle n + 2
 and after. In that word the command acts first: an ARM arms the engine for
 it, a FORCE is pending for it, so that a real trigger in the word consumes it
 and a word with no real trigger takes it when eligible. ARM and FORCE in one
@@ -356,11 +359,13 @@ unit's state in the cycle of the read.
 
 Counters (RC) count up to 2^32 - 1 and stay there, and any write clears them
 whatever its strobes. A write and an increment in the same cycle n + 1 leave
-the counter holding that increment. TRIG_COUNT and FORCED_COUNT count records
-on ``trig_o``, and GAP_COUNT counts gaps at the input register.
+the counter holding that increment. TRIG_COUNT, FORCED_COUNT and
+IRQ_STATUS.TRIG count a record in its cycle on ``trig_o``, GAP_COUNT and
+IRQ_STATUS.GAP a gap in the input cycle of its invalid word, and a refused
+APPLY sets CFG_ERR in its cycle n + 1.
 
-Last timestamp. A record on ``trig_o`` updates the last-record registers in
-the cycle after it leaves. A read of LAST_TS0 returns ts[31:0] of cycle n + 1
+Last timestamp. A record on ``trig_o`` in cycle e is in the last-record
+registers from cycle e + 1. A read of LAST_TS0 returns ts[31:0] of cycle n + 1
 and copies the rest of that record into the snapshot that LAST_TS1, LAST_TS2,
 LAST_INFO and LAST_WIDTH return from cycle n + 2 on, so the three timestamp
 words read in that order belong to one record.
