@@ -602,17 +602,12 @@ plain sequential way:
 Where the specification leaves a choice open the model takes the reading
 below.
 
-* Setting CTRL.ENABLE is a change from 0 to 1. Writing 1 while it is set
-  changes nothing.
-* ARM while disabled is ignored. No test issues it.
 * STATUS.HOLDOFF, ARMED, SINGLE_DONE and FORCE_PENDING in a read with its
   setup phase in cycle n show the accept unit's state after judging the word
   of cycle n, and HOLDOFF compares the holdoff end with lane 0 of the word
   judged in cycle n + 1.
-* IRQ_STATUS.SINGLE_DONE is set when STATUS.SINGLE_DONE rises from one cycle
-  to the next, and shows from two cycles after the judging cycle of the single
-  trigger. An ARM and a forced single trigger in one word leave STATUS.SINGLE_DONE
-  set throughout, so they do not set the interrupt.
+* IRQ_STATUS.SINGLE_DONE shows from two cycles after the judging cycle of the
+  single trigger.
 
 Tests
 ~~~~~
@@ -655,6 +650,10 @@ Test                       Checks
                            beside a real single trigger not fired by the next ARM
 ``trig_force_after_done``  FORCE written while SINGLE_DONE is set: ignored, no FORCE_PENDING
                            and nothing fired by the next ARM
+``trig_single_rearm``      after a single trigger, ARM with FORCE and ARM with a crossing at
+                           lanes 0, 31 and two random lanes in the first word they meet:
+                           one record from that word, SINGLE_DONE in STATUS and IRQ_STATUS
+                           and ``irq_o`` after every round
 ``trig_enable``            ENABLE toggled 24 times under traffic in normal or auto mode
 ``trig_lane0``             lane 0 crossing with a borrow, n = d at lane 0, a sample on the
                            threshold, a fall to T - H (no crossing) and one code below it
@@ -739,7 +738,7 @@ Results
 ~~~~~~~
 
 In ``make test`` every line of ``dv/tests/trig_regress.list`` passes on both
-builds, 47 tests each. A run checks from one record (``trig_width_saturate``)
+builds, 48 tests each. A run checks from one record (``trig_width_saturate``)
 to a few hundred (``trig_random``), bit for bit and at their exact cycles, and
 the NumPy check agrees with the records of all sixteen dumped tests on both
 builds.

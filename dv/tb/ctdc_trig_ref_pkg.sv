@@ -290,7 +290,6 @@ package ctdc_trig_ref_pkg;
     bit              single_done;
     bit              force_pending;
     longint          holdoff_end;  // first unblocked sample position
-    bit              single_done_seen;  // STATUS.SINGLE_DONE of the last cycle
     longint unsigned timer;
     logic [15:0]     seq;
     cmd_t            cmds[$];
@@ -362,7 +361,6 @@ package ctdc_trig_ref_pkg;
       enabled = 1'b0;
       armed = 1'b0;
       single_done = 1'b0;
-      single_done_seen = 1'b0;
       force_pending = 1'b0;
       holdoff_end = NoHoldoff;
       timer = 0;
@@ -744,9 +742,12 @@ package ctdc_trig_ref_pkg;
           longint'((w.cfg.holdoff > HoldoffFloor) ? w.cfg.holdoff : HoldoffFloor);
       force_pending = 1'b0;
       timer = 0;
+      // IRQ_STATUS.SINGLE_DONE is set by the trigger, not by a rise of STATUS.SINGLE_DONE, so an
+      // ARM that clears the status bit in the trigger's own word still sets it.
       if (w.cfg.arming == ArmSingle) begin
         armed = 1'b0;
         single_done = 1'b1;
+        single_edges.push_back(e + 1);
       end
       entry.cycle = w.input_cycle + LTrig;
       entry.rec = r;
@@ -839,11 +840,6 @@ package ctdc_trig_ref_pkg;
       end else if (w.cfg.arming == ArmAuto && enabled && armed && base >= holdoff_end) begin
         timer = sat_count(timer);
       end
-
-      // IRQ_STATUS.SINGLE_DONE follows a rise of STATUS.SINGLE_DONE from one cycle to the next,
-      // so an ARM and a single trigger in one word do not set it.
-      if (single_done && !single_done_seen) single_edges.push_back(e + 1);
-      single_done_seen = single_done;
     endfunction
 
     // ONE EDGE

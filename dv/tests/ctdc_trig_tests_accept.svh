@@ -315,6 +315,135 @@ task automatic enable_test();
   min_records = 20;
 endtask
 
+// SINGLE TRIGGER IN THE WORD OF ITS ARM
+// The ARM clears STATUS.SINGLE_DONE and the trigger sets it again in one judgement, so the status
+// bit never falls, and IRQ_STATUS.SINGLE_DONE must still be set.
+localparam int unsigned CommandCycles = 2;  // setup phase to the judging of the first word met
+
+// irq_o is sampled between edges. The task returns after the next rising edge, because a
+// transfer started at a falling edge would leave PSEL and PENABLE of the last one standing.
+task automatic sample_irq(bit expected, string msg);
+  @(negedge clk);
+  if (irq !== expected) tb_error(msg);
+  @(posedge clk);
+endtask
+
+// TRIG is cleared first, so that SINGLE_DONE alone holds irq_o high until its own W1C.
+task automatic expect_single_done(string what);
+  logic [31:0] data;
+  expect_status(what, BitSingleDone, 1'b1);
+  expect_status(what, BitArmed, 1'b0);
+  expect_status(what, BitHoldoff, 1'b0);
+  reg_read(AddrIrqStatus, data);
+  if (!data[IrqBitSingleDone]) begin
+    tb_error($sformatf("%s: IRQ_STATUS 0x%08h, SINGLE_DONE not set", what, data));
+  end
+
+  reg_write(AddrIrqStatus, 32'(1 << IrqBitTrig));
+  reg_read(AddrIrqStatus, data);
+  if (data !== 32'(1 << IrqBitSingleDone)) begin
+    tb_error($sformatf("%s: IRQ_STATUS 0x%08h after the W1C of TRIG, SINGLE_DONE alone expected",
+                       what, data));
+  end
+  sample_irq(1'b1, $sformatf("%s: irq_o low with SINGLE_DONE set and enabled", what));
+
+  reg_write(AddrIrqStatus, 32'(1 << IrqBitSingleDone));
+  reg_read(AddrIrqStatus, data);
+  if (data !== '0) begin
+    tb_error($sformatf("%s: IRQ_STATUS 0x%08h after the W1C of SINGLE_DONE", what, data));
+  end
+  sample_irq(1'b0, $sformatf("%s: irq_o high with IRQ_STATUS clear", what));
+endtask
+
+// Checks that the one new record comes from the word of adc cycle target, forced at lane 0 or
+// real at the crossing between lanes lane - 1 and lane.
+task automatic expect_word_record(string what, int seen, longint unsigned target, bit forced,
+                                  int lane);
+  timed_rec_t got;
+  longint     due;
+  due = present_cycle(target) + 1 + LTrig;
+  wait_records(seen + 1, 60);
+  if (u_sb.seen_log.size() <= seen) return;
+  got = u_sb.seen_log[seen];
+  if (got.cycle != due || got.rec.forced !== forced) begin
+    tb_error($sformatf("%s: record forced %0d in cycle %0d, expected forced %0d in cycle %0d", what,
+                       got.rec.forced, got.cycle, forced, due));
+  end
+  if (forced && got.rec.ts !== {48'(target), 24'd0}) begin
+    tb_error($sformatf("%s: forced ts %018h, expected adc cycle %012h", what, got.rec.ts, target));
+  end
+  if (!forced && got.rec.ts[71:19] !== 53'(target * Lanes + lane - 1)) begin
+    tb_error($sformatf("%s: ts %018h outside lane %0d of adc cycle %012h", what, got.rec.ts, lane,
+                       target));
+  end
+endtask
+
+// ARM, with FORCE or with a rising step at the given lane, set up so that the first word it meets
+// is the word of the step.
+task automatic rearm_round(string what, int ch, bit with_force, int lane);
+  longint unsigned target;
+  longint          setup;
+  int              seen;
+  seen = u_sb.seen_log.size();
+  target = (next_adc_cycle() + 12) & CycleMask;
+  setup = present_cycle(target) + 1 + JudgeStage - CommandCycles;
+  if (!with_force) lane_pulse(ch, target, lane);
+  at_cycle(setup);
+  command(1'b1, with_force);
+  if (u_apb.last_setup_cycle != setup) begin
+    tb_error($sformatf("%s: CMD set up in cycle %0d, wanted %0d", what, u_apb.last_setup_cycle,
+                       setup));
+  end
+
+  expect_word_record(what, seen, target, with_force, lane);
+  expect_single_done(what);
+  if (u_sb.seen_log.size() != seen + 1) begin
+    tb_error($sformatf("%s: %0d records, one expected", what, u_sb.seen_log.size() - seen));
+  end
+endtask
+
+task automatic single_rearm_test();
+  tb_set_t         s;
+  longint unsigned target;
+  int              lane;
+  int              lanes[4];
+  int              seen;
+  s = default_set();
+  s.primary = $urandom % NumCh;
+  s.arming = ArmSingle;
+  lanes[0] = 0;
+  lanes[1] = 31;
+  lanes[2] = 1 + int'($urandom % 30);
+  lanes[3] = int'($urandom % 32);
+
+  // Start
+  tb_reset();
+  adc_start({$urandom, $urandom} & 64'h0000_FFFF_FFFF_FFFF, 10.0);
+  write_set(s);
+  apply();
+  reg_write(AddrIrqEnable, 32'hF);
+  enable(1'b1);
+
+  // First single trigger
+  seen = u_sb.seen_log.size();
+  target = (next_adc_cycle() + 12) & CycleMask;
+  lane = $urandom % 32;
+  lane_pulse(s.primary, target, lane);
+  expect_word_record("first single trigger", seen, target, 1'b0, lane);
+  expect_single_done("first single trigger");
+
+  // Re-arm rounds
+  for (int round = 0; round < 8; round++) begin
+    if (round % 2 == 0) begin
+      rearm_round($sformatf("ARM with FORCE, round %0d", round / 2), s.primary, 1'b1, 0);
+    end else begin
+      rearm_round($sformatf("ARM with a step at lane %0d", lanes[round/2]), s.primary, 1'b0,
+                  lanes[round/2]);
+    end
+  end
+  min_records = 9;
+endtask
+
 // DISPATCH
 task automatic run_accept_test(input string name, inout bit found);
   case (name)
@@ -326,6 +455,7 @@ task automatic run_accept_test(input string name, inout bit found);
     "trig_force_single": force_single_test();
     "trig_force_after_done": force_after_done_test();
     "trig_enable": enable_test();
+    "trig_single_rearm": single_rearm_test();
     default: return;
   endcase
   found = 1'b1;

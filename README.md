@@ -410,7 +410,7 @@ The trigger engine's figures were measured on the present tree.
 |---|---|---|---|
 | Latency | exactly L_TRIG cycles after the input register of the word | 14 cycles on every record of every run, checked bit for bit against the reference model | `make test` (`trig_regress.list`), both builds |
 | Throughput | one word per channel every cycle, no stall | every word judged in every run, no ready on any port | `make test`, both builds |
-| Tests | every mode, arming mode, command and corner case | 47 tests on each build, 94 of 94 runs pass, and the five unit testbenches pass | `make test` (`trig_regress.list`, `trig_unit.list`) |
+| Tests | every mode, arming mode, command and corner case | 48 tests on each build, 96 of 96 runs pass, and the five unit testbenches pass | `make test` (`trig_regress.list`, `trig_unit.list`) |
 | Independent check | NumPy recomputes the triggers from the dumped samples | agrees with every record of the 16 edge, pulse-width, runt and serial runs; interpolation error against the analog crossing with 8-bit codes and noise: rms 10 to 26 ps per run, peak 67 ps (one sample is 69.4 ps) | `make test` (`dv/scripts/ctdc_trig_check.py`) |
 | Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +727 ps (register to register +1,031 ps), large build; +724 ps, small build | `make synth UNIT=ctdc_trig_top`, `BUILD_SIZE=small` for the small build |
 | Size | | large build 53,614 cells, 7,665 um2; small build 51,531 cells, 7,295 um2; no macros | `make synth UNIT=ctdc_trig_top`, `BUILD_SIZE=small` for the small build |
