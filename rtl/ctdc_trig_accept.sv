@@ -431,7 +431,7 @@ module ctdc_trig_accept
   gap_t   since_q;
   lane_t  last_lane_q;
   gap_t   last_holdoff_q;
-  logic   single_taken_q;
+  logic   taken_since_arm_q;
   logic   take_q;
   logic   take_real_q;
   lanes_t real_flags_q;
@@ -448,14 +448,14 @@ module ctdc_trig_accept
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      spaced_q       <= 1'b0;
-      since_q        <= '0;
-      last_lane_q    <= '0;
-      last_holdoff_q <= '0;
-      single_taken_q <= 1'b0;
-      take_q         <= 1'b0;
-      take_real_q    <= 1'b0;
-      real_flags_q   <= '0;
+      spaced_q          <= 1'b0;
+      since_q           <= '0;
+      last_lane_q       <= '0;
+      last_holdoff_q    <= '0;
+      taken_since_arm_q <= 1'b0;
+      take_q            <= 1'b0;
+      take_real_q       <= 1'b0;
+      real_flags_q      <= '0;
     end else begin
       take_q       <= take;
       take_real_q  <= take_real;
@@ -471,9 +471,9 @@ module ctdc_trig_accept
         since_q <= since_q + gap_t'(1);
       end
       if (single_take) begin
-        single_taken_q <= 1'b1;
+        taken_since_arm_q <= 1'b1;
       end else if (!enable_i || enable_rise || apply_arms || arm_i) begin
-        single_taken_q <= 1'b0;
+        taken_since_arm_q <= 1'b0;
       end
     end
   end
@@ -491,8 +491,7 @@ module ctdc_trig_accept
   `CTDC_ASSERT(MarkProgress_A, word.mark == $past(front_i.mark, JudgeDelay))
   `CTDC_ASSERT(ValidProgress_A, word.valid == $past(front_i.valid, JudgeDelay))
   `CTDC_ASSERT(MarkAlone_A, front_i.mark |-> delay_mark_q == '0)
-  `CTDC_ASSERT(SingleOnce_A,
-               single_take && !arm_i && !enable_rise |-> !single_taken_q)
+  `CTDC_ASSERT(SingleOnce_A, single_take && !arm_i && !enable_rise |-> !taken_since_arm_q)
   `CTDC_ASSERT(DisabledIdle_A, !enable_i |-> !take)
   `CTDC_ASSERT(HoldStates_A, !(hold_first_q && hold_rest_q))
 
