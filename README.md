@@ -376,20 +376,25 @@ small-build parameters from the one `syn/config.mk` and
 the far side of each port is a register of a neighbouring unit. Input delays
 are taken from the propagated clock at one of the unit's own flops, since in
 the whole design one balanced tree clocks the neighbour too, and the earliest
-input change is a fast-corner clock-to-Q of 35 ps. The hold uncertainty is
-20 ps against 50 ps for setup, because hold compares launch and capture on
-the same edge. `make pnr` lays out all seven units, and each passes with every
-net routed, no detailed-router DRC violation and no negative setup or hold
-slack at the WC and BC corners at 450 MHz.
+input change is a fast-corner clock-to-Q of 35 ps. Setup and hold carry the
+same 50 ps clock uncertainty, because no derate covers on-chip variation
+between the launch and capture branches of the tree. Hold repair overfixes by
+25 ps, since routing has taken up to 20 ps of hold slack from paths into the
+register files, and it uses the PDK's HB hold buffers, up to one per instance
+(`syn/ctdc_hold_buffers.tcl`). A unit input that feeds a register directly
+therefore gets about 50 ps of hold buffers. `make pnr` lays out all seven
+units, and each passes with every net routed, no detailed-router DRC
+violation and no negative setup or hold slack at the WC and BC corners at
+450 MHz.
 
 | Unit | Standard cells, taps included | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Result |
 |---|---|---|---|---|
-| ctdc_ingress | 1,383 | +1,033 / +1,172 | +22.3 / +16.2 | pass |
+| ctdc_ingress | 1,678 | +934 / +1,125 | +67.5 / +18.5 | pass |
 | ctdc_hist (2 SRAM) | 6,225 | +976 / +1,385 | +13.8 / +11.8 | pass |
-| ctdc_cdf | 3,352 | +852 / +1,322 | +13.5 / +12.0 | pass |
+| ctdc_cdf | 3,910 | +718 / +1,258 | +62.8 / +19.7 | pass |
 | ctdc_lut (4 SRAM) | 19,079 | +731 / +1,235 | +34.9 / +5.0 | pass |
-| ctdc_drift | 16,547 | +254 / +1,047 | +19.1 / +14.7 | pass |
-| ctdc_merge (6 register files) | 13,999 | +862 / +1,319 | +31.1 / +0.5 | pass |
+| ctdc_drift | 19,252 | +234 / +1,036 | +60.7 / +20.8 | pass |
+| ctdc_merge (6 register files) | 16,165 | +721 / +1,257 | +60.8 / +12.3 | pass |
 | ctdc_seq | 6,984 | +640 / +1,273 | +12.3 / +11.7 | pass |
 
 The table's figures come from `make pnr` and were checked by `syn/check.py`.
@@ -412,25 +417,26 @@ The trigger engine's figures were measured on the present tree.
 | Throughput | one word per channel every cycle, no stall | every word judged in every run, no ready on any port | `make test`, both builds |
 | Tests | every mode, arming mode, command and corner case | 48 tests on each build, 96 of 96 runs pass, and the five unit testbenches pass | `make test` (`trig_regress.list`, `trig_unit.list`) |
 | Independent check | NumPy recomputes the triggers from the dumped samples | agrees with every record of the 16 edge, pulse-width, runt and serial runs; interpolation error against the analog crossing with 8-bit codes and noise: rms 10 to 26 ps per run, peak 67 ps (one sample is 69.4 ps) | `make test` (`dv/scripts/ctdc_trig_check.py`) |
-| Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +727 ps (register to register +1,031 ps), large build; +724 ps, small build | `make synth UNIT=ctdc_trig_top`, `BUILD_SIZE=small` for the small build |
-| Size | | large build 53,614 cells, 7,665 um2; small build 51,531 cells, 7,295 um2; no macros | `make synth UNIT=ctdc_trig_top`, `BUILD_SIZE=small` for the small build |
-| Clock, after layout | 450 MHz, WC and BC | whole large build flat: every net routed (65,347), no DRC violation, setup slack +480.6 ps (WC) and +739.5 ps (BC), hold slack +12.1 ps (WC) and +8.9 ps (BC) | `make pnr UNIT=ctdc_trig_top BUILD_SIZE=large` |
-| Gate level | known control outputs from X, one top-level test | every control output known for all 789 cycles after reset; 135 records (2 forced, 7 on lane 0, one wrapping at cycle 0) bit for bit and exactly 14 cycles after their input register, 69 APB checks; 80 to 88 s in Icarus | `make gate UNIT=ctdc_trig_top`, small build |
+| Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +727 ps (register to register +1,031 ps), large build, release 1.1; +742.0 ps (register to register +987.9 ps), small build | `make synth UNIT=ctdc_trig_top`, `BUILD_SIZE=small` for the small build |
+| Size | | large build 53,614 cells, 7,665 um2, release 1.1; small build 51,672 cells, 7,312.0 um2; no macros | `make synth UNIT=ctdc_trig_top`, `BUILD_SIZE=small` for the small build |
+| Clock, after layout | 450 MHz, WC and BC | whole large build flat: every net routed (71,143), no DRC violation, setup slack +430.5 ps (WC) and +653.9 ps (BC), hold slack +82.1 ps (WC) and +14.7 ps (BC) | `make pnr UNIT=ctdc_trig_top BUILD_SIZE=large NUM_CORES=4 ROUTE_CORES=2` |
+| Gate level | known control outputs from X, one top-level test | every control output known for all 789 cycles after reset; 135 records (2 forced, 7 on lane 0, one wrapping at cycle 0) bit for bit and exactly 14 cycles after their input register, 69 APB checks; 53 s in Icarus | `make gate UNIT=ctdc_trig_top`, small build |
 | Formal proofs | | prefix scan, front states and crossings, accept spacing and forcing rules, input-to-record latency and increasing timestamps (yices), and the serial qualifier's clock count, compaction and history against a sequential shift (bitwuzla), all by k-induction | `make formal` |
 | Coverage | 90% of lines and branches of the trigger units, every cover point | 99.9% of lines (728 of 729), 99.0% of branches (283 of 286), every cover point hit | `make ci` (`make coverage`) |
 | Mutants | at least 12 rows, each killed by a named test, at most one waived with a proof | 12 rows: 11 killed, M41 waived and proved equivalent by a SymbiYosys miter in `make formal` | `make mutants` |
 
-The layout of the large build has 66,822 cells after repair (2,174 of them
-taps) in 8,537 um2 at 50% utilization. It took 1 h 29 min on four cores, 48
-min of it in the detailed router, which reached no violations in its eighth
-pass and peaked at 19.2 GB. That is most of the machine's 24 GB, so no other
-layout can run beside it. The engine's first layout, under an earlier input
-rule, stopped in clock-tree hold repair at the buffer limit (12,592 buffers,
-hold -223 ps at the ADC input registers), because the top's input minimum
-delays were taken from the ideal clock against a tree about 250 ps deep. Top
-inputs and outputs now take their delays from the propagated clock at one of
-the block's own flops, as unit ports do, because in the chip one balanced
-tree clocks the register on the far side too (syn/constraint.sdc gives the
+The layout of the large build has 72,624 cells after repair (2,178 of them
+taps, after hold repair inserted 9,478 HB hold buffers) in 9,242 um2 at the flow's 45% core
+utilization. It took 2 h 17 min, 1 h 45 min of it in the detailed router on
+two threads, which reached no violations in its seventh pass and peaked at
+18.9 GB. That is most of the machine's 24 GB, so no other layout can run
+beside its router. The engine's first layout, under an earlier input rule,
+stopped in clock-tree hold repair at the buffer limit (12,592 buffers, hold
+-223 ps at the ADC input registers), because the top's input minimum delays
+were taken from the ideal clock against a tree about 250 ps deep. Top inputs
+and outputs now take their delays from the propagated clock at one of the
+block's own flops, as unit ports do, because in the chip one balanced tree
+clocks the register on the far side too (syn/constraint.sdc gives the
 reasons).
 
 Both builds are above the 25,000 to 40,000 cells estimated for the large
@@ -489,13 +495,13 @@ and the memory unit's 143.64 x 174.96 um at 50%. Denser dies were not tried.
 
 | Unit | Standard cells, taps included | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Result |
 |---|---|---|---|---|
-| ctdc_acq_trig | 2,686 | +1,217 / +1,493 | +12.2 / +13.6 | pass |
+| ctdc_acq_trig | 3,400 | +997 / +1,393 | +68.0 / +22.5 | pass |
 | ctdc_acq_delay (4 SRAM, 1 register file) | 11,851 | +627 / +926 | +15.1 / +0.4 | pass |
 | ctdc_acq_write | 6,688 | +519 / +929 | +10.5 / +11.3 | pass |
-| ctdc_acq_seg | 748 | +1,066 / +1,187 | +15.6 / +15.8 | pass |
-| ctdc_acq_mem (4 SRAM, 2 register files) | 10,078 | +860 / +1,187 | +46.7 / +3.6 | pass |
+| ctdc_acq_seg | 889 | +994 / +1,155 | +65.3 / +20.3 | pass |
+| ctdc_acq_mem (4 SRAM, 2 register files) | 8,225 | +859 / +1,154 | +16.9 / +2.8 | pass |
 | ctdc_acq_read | 13,446 | +940 / +1,127 | +33.9 / +17.2 | pass |
-| ctdc_acq_regs | 4,213 | +632 / +1,046 | +29.3 / +14.3 | pass |
+| ctdc_acq_regs | 4,684 | +756 / +1,046 | +58.3 / +19.7 | pass |
 
 `make pnr-acq` lays out the seven units one after another. For the table the
 six units other than the memory unit were laid out side by side instead, each
