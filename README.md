@@ -390,19 +390,23 @@ violation and no negative setup or hold slack at the WC and BC corners at
 | Unit | Standard cells, taps included | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Result |
 |---|---|---|---|---|
 | ctdc_ingress | 1,678 | +934 / +1,125 | +67.5 / +18.5 | pass |
-| ctdc_hist (2 SRAM) | 6,225 | +976 / +1,385 | +13.8 / +11.8 | pass |
+| ctdc_hist (2 SRAM) | 6,563 | +865 / +1,328 | +60.8 / +16.4 | pass |
 | ctdc_cdf | 3,910 | +718 / +1,258 | +62.8 / +19.7 | pass |
-| ctdc_lut (4 SRAM) | 19,079 | +731 / +1,235 | +34.9 / +5.0 | pass |
+| ctdc_lut (4 SRAM) | 20,339 | +512 / +1,168 | +67.6 / +7.5 | pass |
 | ctdc_drift | 19,252 | +234 / +1,036 | +60.7 / +20.8 | pass |
 | ctdc_merge (6 register files) | 16,165 | +721 / +1,257 | +60.8 / +12.3 | pass |
-| ctdc_seq | 6,984 | +640 / +1,273 | +12.3 / +11.7 | pass |
+| ctdc_seq | 8,139 | +548 / +1,233 | +61.0 / +18.4 | pass |
 
-The table's figures come from `make pnr` and were checked by `syn/check.py`.
-The six units other than ctdc_lut ran one after another on three cores, beside
-the runs of the controller's memory unit. Ingress took 5 minutes, cdf 8, hist
-19, seq 22, drift 26 and merge 36. ctdc_lut ran on four cores and took 44
-minutes, with a detailed router peak of 13.4 GB, and two such runs do not fit
-beside each other on this machine.
+The table's figures come from `make pnr UNIT=<unit> BUILD_SIZE=small
+NUM_CORES=2`, one run for each unit with two to four of them side by side, and
+were checked by `syn/check.py`. ctdc_drift ran under the same constraints and
+margins with the flow's default hold repair (BUFx2 buffers up to 20% of the
+instances, `syn/` at commit 54a0dbd), which it passed within, and was not run
+again with the HB buffers. Ingress took 4 minutes, cdf 12 (its router on one
+thread), seq 17, drift 26, merge 32, hist 23 and lut 49 (not counting 70
+minutes in which its router was held back for memory). The detailed router of
+ctdc_lut peaked at 12.8 GB on two threads, and its first run was killed for
+lack of memory beside the trigger engine's router.
 
 In `make test`, simulation runs at about 20,000 to 40,000 cycles a second for
 the large build and 70,000 to 150,000 for the small one.
@@ -471,7 +475,7 @@ every test of that release passes unchanged but for the ID's version.
 | Gate level | known control outputs from X, one top-level test | every control output known for all 644 cycles after reset; stream outputs 0 with TREADY held low through reset and the first 16 cycles after it (a TVALID flop without reset, planted in a copy of the netlist, fails this); 9 records (9 header and 72 data beats, one across the cycle wrap) bit for bit, each header exactly 3 cycles after its close, 30 beats held under TREADY low, 72 APB checks (ID version 1.1), with DEC at its reset value; 34 s in Icarus | `make gate UNIT=ctdc_acq_top`, small build |
 | Clock, before placement | 450 MHz at the slow ASAP7 corner, no path within 150 ps of the period | worst setup slack +476 ps (input to register; register to register +1,047 ps), large build, release 1.2; +474.0 ps (register to register +911.8 ps), small build with DEC | `make synth UNIT=ctdc_acq_top`, `BUILD_SIZE=small` for the small build |
 | Size | | large build 37,787 cells, 40,338 um2 with 19 macros (eight fakeram7_256x256, eight fakeram7_64x256, one fakeregfile_128x64, two fakeregfile_64x64); small build with DEC 30,193 cells, 22,046.7 um2 with 11 macros (release 1.2: 29,503 cells); the large build's figures are release 1.2's | `make synth UNIT=ctdc_acq_top`, `BUILD_SIZE=small` for the small build |
-| Clock, after layout | 450 MHz, WC and BC, every net routed, no DRC | all seven units pass at both corners (table below); the whole small build passed global routing with +308.2 ps setup and +11.7 ps hold slack at WC and was stopped in its detailed router's second pass | `make pnr-acq`, `make pnr UNIT=ctdc_acq_mem BUILD_SIZE=small NUM_CORES=3`; `make pnr UNIT=ctdc_acq_top BUILD_SIZE=small ROUTE_CORES=2` (stopped in detailed routing) |
+| Clock, after layout | 450 MHz, WC and BC, every net routed, no DRC | all seven units pass at both corners (table below); the whole small build passed global routing with +308.2 ps setup and +11.7 ps hold slack at WC under the earlier 20 ps hold uncertainty and was stopped in its detailed router's second pass | `make pnr UNIT=<unit> BUILD_SIZE=small NUM_CORES=2` (the units of `make pnr-acq`); `make pnr UNIT=ctdc_acq_top BUILD_SIZE=small ROUTE_CORES=2` (stopped in detailed routing) |
 
 The large build is above the 15,000 to 30,000 cells estimated before its RTL
 was written. In the report of `make synth UNIT=ctdc_acq_top` the delay line
@@ -487,41 +491,25 @@ edge. In the delay and memory units, and in the whole block, they are
 therefore placed in fixed columns (`syn/ctdc_acq_macros.tcl`) with that edge
 toward a channel of cells, in a die sized around the columns, and the pins go
 on the top and bottom edges. Those two units take 512 data bits from their
-ports straight into input registers or macro pins (50 ps hold), and hold
-repair there needs more buffers than the flow's default cap of 20% of a small
-unit's instances, so their cap is raised (the reason is in `syn/config.mk`).
-The delay unit's die is 122.04 x 101.52 um at 65% utilization after synthesis,
+ports straight into input registers or macro pins, where hold repair puts most
+of its HB buffers. The delay unit's die is 122.04 x 101.52 um at 65% utilization after synthesis,
 and the memory unit's 143.64 x 174.96 um at 50%. Denser dies were not tried.
 
 | Unit | Standard cells, taps included | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Result |
 |---|---|---|---|---|
 | ctdc_acq_trig | 3,400 | +997 / +1,393 | +68.0 / +22.5 | pass |
 | ctdc_acq_delay (4 SRAM, 1 register file) | 11,851 | +627 / +926 | +15.1 / +0.4 | pass |
-| ctdc_acq_write | 6,688 | +519 / +929 | +10.5 / +11.3 | pass |
+| ctdc_acq_write | 8,360 | +394 / +866 | +62.7 / +20.2 | pass |
 | ctdc_acq_seg | 889 | +994 / +1,155 | +65.3 / +20.3 | pass |
 | ctdc_acq_mem (4 SRAM, 2 register files) | 8,225 | +859 / +1,154 | +16.9 / +2.8 | pass |
 | ctdc_acq_read | 13,446 | +940 / +1,127 | +33.9 / +17.2 | pass |
 | ctdc_acq_regs | 4,684 | +756 / +1,046 | +58.3 / +19.7 | pass |
 
-`make pnr-acq` lays out the seven units one after another. For the table the
-six units other than the memory unit were laid out side by side instead, each
-by its own `make pnr UNIT=<unit> BUILD_SIZE=small` on two threads, with a CI
-run beside them most of the time, and took 9 to 113 minutes. The memory unit
-(`make pnr UNIT=ctdc_acq_mem BUILD_SIZE=small NUM_CORES=3`) took 33 minutes
-beside other layouts, 25 of them in the detailed router, which reached no
-violations in its fifth pass with a peak of 7.7 GB.
-
-The memory unit passed on its fifth run of that target. Its first two runs
-stopped in clock-tree hold repair at the buffer cap, first the default 20% and
-then 60%, so its cap is now 100%. The next two had a die 122.04 um wide, in
-which the header column stood 17.6 um from the right bank column. Their router
-did not reach zero violations: 255 after the tenth pass in one run, and in the
-other, on four threads beside Crescent-TDC's small units, 199 after its
-nineteenth pass (72 minutes), having swung between 83 and 544 over the last
-four. After its sixth pass all 466 of its violations lay in one spot about 6
-um across, where the bank's address and upper write-data pins face the
-header's edge just below the top port pins. The right column now stands 21.6
-um further out, and 37 um from the header column.
+`make pnr-acq` lays out the seven units one after another. For the table each
+unit was laid out by its own `make pnr UNIT=<unit> BUILD_SIZE=small
+NUM_CORES=2`, two or three of them side by side and, for some, beside the
+trigger engine's layout or a CI run. They took @@ACQTIMES@@. The memory unit's
+detailed router peaked at 7.1 GB.
 
 The whole small build was laid out once more, with its macros in the same
 kind of columns: acquisition banks on the outer edges and delay banks back to
@@ -530,7 +518,8 @@ acquisition banks on one side and its delay banks on the other. The die
 shrinks from 274 um square at 30% utilization to 224.64 x 174.96 um at 62%
 (`make pnr UNIT=ctdc_acq_top BUILD_SIZE=small ROUTE_CORES=2`). Alone on the
 machine it passed placement, clock tree and global routing, with +308.2 ps of
-setup and +11.7 ps of hold slack at WC and no routing overflow. Its detailed
+setup and +11.7 ps of hold slack at WC and no routing overflow, under the
+earlier hold uncertainty of 20 ps and repair margin of 15 ps. Its detailed
 router, on two threads, ended its first pass after 1 h 07 min with 10,883
 violations and a peak of 14.8 GB, where the earlier run on four threads with
 the larger die had 20.8 GB at 30% of that pass and was still growing. The
@@ -582,7 +571,7 @@ its reason, in `dv/tests/known_issues.list`. There are four:
   off unit by unit, and all seven units pass at 450 MHz (`make pnr-acq`). The
   whole small build (`make pnr UNIT=ctdc_acq_top BUILD_SIZE=small
   ROUTE_CORES=2`) passed global routing with +308.2 ps setup and +11.7 ps
-  hold slack at WC, but its router takes about an hour a pass on the two
+  hold slack at WC under the earlier hold uncertainty of 20 ps, but its router takes about an hour a pass on the two
   threads that keep it in this machine's memory and was stopped in its second
   pass (see its results above).
 - The acquisition decimator is built and tested but not signed off. Its
