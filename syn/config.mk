@@ -146,8 +146,6 @@ endif
 export SETUP_SLACK_MARGIN ?= 20
 export HOLD_SLACK_MARGIN ?= 25
 
-# Every unit port is timed for hold from a clock-to-Q of 35 ps, so hold repair needs delay
-# cells at most inputs, more than repair_timing's default cap of 20% of a small unit's
-# instances. The script lets the repair use the PDK's hold buffers up to one per instance.
+# Every port is timed for hold from a clock-to-Q of 35 ps, so most inputs need hold buffers.
 export PRE_CTS_TCL       = $(CTDC_ROOT)/syn/ctdc_hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(CTDC_ROOT)/syn/ctdc_hold_buffers.tcl

@@ -321,8 +321,9 @@ from `bash .ci/run` of the present tree with all four blocks (the RTL of
 Crescent-TDC differs from the release only in assertion labels and the RAM
 wrappers' new shapes), and the layouts. The layouts of Crescent-TDC's seven
 units, of the trigger engine and of the controller's units were run on the
-present `syn/constraint.sdc`, which takes output delays, like input delays,
-from the propagated clock at one of the design's own flops.
+present `syn/constraint.sdc`, with a 50 ps clock uncertainty for setup and
+hold, a 25 ps hold repair margin and port delays taken from the propagated
+clock at one of the design's own flops.
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
