@@ -336,10 +336,10 @@ clock at one of the design's own flops.
 | Clock, after layout | 450 MHz, WC and BC | every unit passes at both corners (layout table below) | `make pnr` |
 | Size | | large build 150,406 cells, 90,665 um2, 20 SRAM and 18 register-file macros; small build 48,267 cells, 27,975 um2, 12 macros | `make synth` |
 | Gate level | known control outputs from X, one top-level test | every control output known for 5,376 cycles after reset; 76 events exactly 72 cycles after capture with the specified timestamps and stream records | `make gate`, small build |
-| Formal proofs | | 19 SymbiYosys proofs by k-induction (yices), the time order of the stream through the whole merge among them (five tasks, small build), and 2 eqy equivalence checks pass; with the trigger engine's ten, the acquisition controller's eight and the decimator's one, 40 of 40 in 886 s | `make formal` (in `bash .ci/run`, six cores, beside the test builds and a second CI run) |
-| Coverage | 90% of lines and branches, every cover point | 95.3% of lines (1,641 of 1,722), 98.6% of branches (696 of 706) of Crescent-TDC's RTL, every cover point of the four blocks (200 of 200) hit, over 316 of 316 passing runs, every exclusion with its reason in `dv/coverage_waivers.txt` | `make ci` (`make coverage`) |
+| Formal proofs | | 19 SymbiYosys proofs by k-induction (yices), the time order of the stream through the whole merge among them (five tasks, small build), and 2 eqy equivalence checks pass; with the trigger engine's ten, the acquisition controller's eight and the decimator's one, 40 of 40 in 485 s | `make formal` (in `bash .ci/run`, four cores, beside the test builds and three unit layouts) |
+| Coverage | 90% of lines and branches, every cover point | 95.3% of lines (1,641 of 1,722), 98.6% of branches (696 of 706) of Crescent-TDC's RTL, every cover point of the four blocks (201 of 201) hit, over 318 of 318 passing runs, every exclusion with its reason in `dv/coverage_waivers.txt` | `make ci` (`make coverage`) |
 | Mutants | 30, at most two waived | 74 rows of the four blocks: 68 killed, 6 waived (M07 and M25 of Crescent-TDC by eqy, M41 of the trigger engine, M60 and M64 of the acquisition controller and M73 of the decimator by miters, all in `make formal`) | `make mutants` (in `bash .ci/run`) |
-| CI time | about 30 minutes on eight cores, under 90 minutes on two | 45.3 minutes (2,719 s) pinned to six of the eight cores (`taskset -c 2-7`), for lint, elab, 316 runs with coverage, 40 proofs and 74 mutant rows; a run pinned to the other two cores beside it had built 20 of its 34 testbenches after 55 minutes, so the two-core figure is missed (known issue) | `bash .ci/run` |
+| CI time | about 30 minutes on eight cores, under 90 minutes on two | 48.2 minutes (2,893 s) pinned to four of the eight cores (`taskset -c 4-7`) while unit layouts ran on the other four, for lint, elab, 318 runs with coverage, 40 proofs and 74 mutant rows; an earlier run pinned to two cores had built 20 of its 34 testbenches after 55 minutes, so the two-core figure is missed (known issue) | `bash .ci/run` |
 
 Per-channel errors of the eight-channel runs, in ps:
 
@@ -582,7 +582,8 @@ its reason, in `dv/tests/known_issues.list`. There are four:
 - The controller's NumPy check (`dv/scripts/ctdc_acq_check.py`) does not know
   the DEC setting, so the tests of paused input are checked by the
   scoreboard alone.
-- CI time on two cores is missed. `bash .ci/run` took 45.3 minutes pinned to
-  six cores; a run pinned to the other two had built 20 of its 34 testbenches
-  after 55 minutes, and at the earlier ratio of the two pinnings it would take
-  about 110 minutes, above the 90-minute figure and close to CI's limit.
+- CI time on two cores is missed. `bash .ci/run` took 48.2 minutes pinned to
+  four cores beside unit layouts; a run pinned to two cores had built 20 of
+  its 34 testbenches after 55 minutes, and at the ratio measured then between
+  two and six cores it would take about 110 minutes, above the 90-minute
+  figure and close to CI's limit.
