@@ -499,18 +499,19 @@ and the memory unit's 143.64 x 174.96 um at 50%. Denser dies were not tried.
 | Unit | Standard cells, taps included | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Result |
 |---|---|---|---|---|
 | ctdc_acq_trig | 3,400 | +997 / +1,393 | +68.0 / +22.5 | pass |
-| ctdc_acq_delay (4 SRAM, 1 register file) | 11,851 | +627 / +926 | +15.1 / +0.4 | pass |
+| ctdc_acq_delay (4 SRAM, 1 register file) | 11,430 | +618 / +895 | +76.6 / +6.8 | pass |
 | ctdc_acq_write | 8,360 | +394 / +866 | +62.7 / +20.2 | pass |
 | ctdc_acq_seg | 889 | +994 / +1,155 | +65.3 / +20.3 | pass |
 | ctdc_acq_mem (4 SRAM, 2 register files) | 8,225 | +859 / +1,154 | +16.9 / +2.8 | pass |
-| ctdc_acq_read | 13,446 | +940 / +1,127 | +33.9 / +17.2 | pass |
+| ctdc_acq_read | 15,497 | +894 / +1,109 | +64.8 / +21.1 | pass |
 | ctdc_acq_regs | 4,684 | +756 / +1,046 | +58.3 / +19.7 | pass |
 
 `make pnr-acq` lays out the seven units one after another. For the table each
 unit was laid out by its own `make pnr UNIT=<unit> BUILD_SIZE=small
 NUM_CORES=2`, two or three of them side by side and, for some, beside the
-trigger engine's layout or a CI run. They took @@ACQTIMES@@. The memory unit's
-detailed router peaked at 7.1 GB.
+trigger engine's layout or a CI run. The trigger unit took 6 minutes, seg 3,
+regs 8, write 16, mem 25, delay 30 and read 45 (5 of them paused for memory).
+The memory unit's detailed router peaked at 7.1 GB.
 
 The whole small build was laid out once more, with its macros in the same
 kind of columns: acquisition banks on the outer edges and delay banks back to
