@@ -517,9 +517,11 @@ Rebase
 ------
 
 Loading the cycle counter or applying a new offset is a rebase. Software
-stages the new values (CNT_LOAD, OFFSET) and writes REBASE. The block then
-picks the first cycle T with T >= w + 6, where w is the setup cycle of the
-REBASE write, in which no event is presented on ``tp_o``. In cycle T:
+stages the new values (CNT_LOAD, OFFSET) and writes REBASE. A REBASE write
+takes the staged values of its cycle n + 1, and later writes to CNT_LOAD and
+OFFSET stage the next rebase. The block then picks the first cycle T with
+T >= w + 6, where w is the setup cycle of the REBASE write, in which no event
+is presented on ``tp_o``. In cycle T:
 
 * a counter load makes ``cycle_o`` equal the loaded value in cycle T
 * a new offset is in effect from cycle T on, and ACT_OFFSET reads it
