@@ -431,18 +431,18 @@ The trigger engine's figures were measured on the present tree.
 | Mutants | at least 12 rows, each killed by a named test, at most one waived with a proof | 12 rows: 11 killed, M41 waived and proved equivalent by a SymbiYosys miter in `make formal` | `make mutants` |
 
 The layout of the large build has 72,624 cells after repair (2,178 of them
-taps, after hold repair inserted 9,478 HB hold buffers) in 9,242 um2 at the flow's 45% core
-utilization. It took 2 h 17 min, 1 h 45 min of it in the detailed router on
-two threads, which reached no violations in its seventh pass and peaked at
-18.9 GB. That is most of the machine's 24 GB, so no other layout can run
-beside its router. The engine's first layout, under an earlier input rule,
-stopped in clock-tree hold repair at the buffer limit (12,592 buffers, hold
--223 ps at the ADC input registers), because the top's input minimum delays
-were taken from the ideal clock against a tree about 250 ps deep. Top inputs
-and outputs now take their delays from the propagated clock at one of the
-block's own flops, as unit ports do, because in the chip one balanced tree
-clocks the register on the far side too (syn/constraint.sdc gives the
-reasons).
+taps, after hold repair inserted 9,478 HB hold buffers) in 9,242 um2 at the
+flow's 45% core utilization. It took 2 h 17 min, 1 h 45 min of it in the
+detailed router on two threads, which reached no violations in its seventh
+pass and peaked at 18.9 GB. That is most of the machine's 24 GB, so no other
+layout can run beside its router. The engine's first layout, under an earlier
+input rule, stopped in clock-tree hold repair at the buffer limit (12,592
+buffers, hold -223 ps at the ADC input registers), because the top's input
+minimum delays were taken from the ideal clock against a tree about 250 ps
+deep. Top inputs and outputs now take their delays from the propagated clock
+at one of the block's own flops, as unit ports do, because in the chip one
+balanced tree clocks the register on the far side too (syn/constraint.sdc
+gives the reasons).
 
 Both builds are above the 25,000 to 40,000 cells estimated for the large
 build before its RTL was written. In the large build's report of `make synth
@@ -487,14 +487,15 @@ previous word and rotator, 12,552 cells) take most of it.
 The controller's seven units are laid out one by one at the small-build
 parameters by `make pnr-acq`, from the same `syn/config.mk` and
 `syn/constraint.sdc` as Crescent-TDC's units, so a unit's ports get the same
-20% budget. The SRAM and register-file macros have all their pins on one
-edge. In the delay and memory units, and in the whole block, they are
-therefore placed in fixed columns (`syn/ctdc_acq_macros.tcl`) with that edge
-toward a channel of cells, in a die sized around the columns, and the pins go
-on the top and bottom edges. Those two units take 512 data bits from their
-ports straight into input registers or macro pins, where hold repair puts most
-of its HB buffers. The delay unit's die is 122.04 x 101.52 um at 65% utilization after synthesis,
-and the memory unit's 143.64 x 174.96 um at 50%. Denser dies were not tried.
+20% budget. The SRAM and register-file macros have all their pins on one edge.
+In the delay and memory units, and in the whole block, they are therefore
+placed in fixed columns (`syn/ctdc_acq_macros.tcl`) with that edge toward a
+channel of cells, in a die sized around the columns, and the pins go on the
+top and bottom edges. Those two units take 512 data bits from their ports
+straight into input registers or macro pins, where hold repair puts most of
+its HB buffers. The delay unit's die is 122.04 x 101.52 um at 65% utilization
+after synthesis, and the memory unit's 143.64 x 174.96 um at 50%. Denser dies
+were not tried.
 
 | Unit | Standard cells, taps included | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Result |
 |---|---|---|---|---|
@@ -572,10 +573,10 @@ its reason, in `dv/tests/known_issues.list`. There are four:
 - The acquisition controller has no finished whole-block layout. It is signed
   off unit by unit, and all seven units pass at 450 MHz (`make pnr-acq`). The
   whole small build (`make pnr UNIT=ctdc_acq_top BUILD_SIZE=small
-  ROUTE_CORES=2`) passed global routing with +308.2 ps setup and +11.7 ps
-  hold slack at WC under the earlier hold uncertainty of 20 ps, but its router takes about an hour a pass on the two
-  threads that keep it in this machine's memory and was stopped in its second
-  pass (see its results above).
+  ROUTE_CORES=2`) passed global routing with +308.2 ps setup and +11.7 ps hold
+  slack at WC under the earlier hold uncertainty of 20 ps, but its router
+  takes about an hour a pass on the two threads that keep it in this machine's
+  memory and was stopped in its second pass (see its results above).
 - The acquisition decimator is built and tested but not signed off. Its
   SymbiYosys proofs, the gate-level check of its netlist and its whole-block
   layout have not been run, so it is not released. At 64,139 cells after
